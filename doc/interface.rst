@@ -1,0 +1,954 @@
+Winkler-PCU interface specification
+===================================
+
+Winkler-PCU is a droop-response and power-capping controller for a CPU of
+``NUM_CORES`` cores in eight voltage-frequency domains. It samples a supply
+sensor at every site each cycle, throttles the cores of the affected domains
+within five cycles of a first droop, divides a package power budget among the
+cores once every control period, and steps each domain's voltage and frequency
+through a regulator and a clock generator in a safe order. Software programs
+and observes it through an APB4 slave.
+
+This document specifies what you see at the ports and in the registers. It is
+complete enough to write a reference model from. Names in ``code`` are port,
+register or field names. Numbers are decimal unless written in hexadecimal
+with an ``0x`` prefix.
+
+The spectrum path, resonance detection, damping, telemetry, capping and the
+event log are not built in this release. Their register regions are reserved
+and their ports are present with the behaviour given in `Parts not yet built`_.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Default
+     - Values supported
+     - Meaning
+   * - ``NUM_CORES``
+     - 32
+     - 4, 32, 64
+     - Cores. Core ``c`` belongs to domain ``floor(c * 8 / NUM_CORES)``.
+   * - ``NUM_SITES``
+     - 8
+     - 1, 8, 16
+     - Sensor sites.
+   * - ``NUM_BINS``
+     - 8
+     - 2, 8, 16
+     - Goertzel bins per site.
+
+The number of domains (8), operating levels (8) and activity classes per core
+(4) is fixed. At ``NUM_CORES = 4`` the cores sit in domains 0, 2, 4 and 6, and
+domains 1, 3, 5 and 7 have no cores. Such a domain is called empty.
+
+Ports
+-----
+
+Every port is synchronous to ``i_clk`` except ``i_therm_trip``. Arrays are
+packed, element 0 in the least significant bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 400 MHz. It is also the sensor sample rate.
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset, active low, already synchronized to ``i_clk``.
+   * - ``i_sense_code``
+     - in
+     - NUM_SITES x 10
+     - Sensor code per site, higher code for higher voltage.
+   * - ``i_sense_valid``
+     - in
+     - NUM_SITES
+     - The site's code is valid in this cycle.
+   * - ``i_core_events``
+     - in
+     - NUM_CORES x 4 x 2
+     - Activity count per class per core per cycle. Reserved for telemetry.
+   * - ``i_core_req_level``
+     - in
+     - NUM_CORES x 3
+     - Operating level requested by each core.
+   * - ``i_core_boost_req``
+     - in
+     - NUM_CORES
+     - Boost request per core.
+   * - ``o_core_boost_ack``
+     - out
+     - NUM_CORES
+     - Boost admitted for the present period.
+   * - ``o_core_throttle``
+     - out
+     - NUM_CORES x 2
+     - Throttle level per core: 0 none, 1 light, 2 heavy, 3 full stall.
+   * - ``o_core_grant``
+     - out
+     - NUM_CORES x 16
+     - Power grant per core, in power units.
+   * - ``i_domain_temp``
+     - in
+     - 8 x 10
+     - Temperature per domain. Reserved for telemetry.
+   * - ``i_therm_trip``
+     - in
+     - 1
+     - Thermal trip pin, asynchronous, active high.
+   * - ``o_clk_stretch``
+     - out
+     - 8
+     - Clock-stretch request per domain.
+   * - ``o_vr_cmd_valid``
+     - out
+     - 8
+     - Regulator command valid per domain.
+   * - ``o_vr_cmd_vid``
+     - out
+     - 8 x 8
+     - Commanded voltage code (VID).
+   * - ``i_vr_cmd_ready``
+     - in
+     - 8
+     - Regulator accepts the command.
+   * - ``i_vr_rsp_valid``
+     - in
+     - 8
+     - Regulator response, one cycle.
+   * - ``i_vr_rsp_vid``
+     - in
+     - 8 x 8
+     - VID in force when the response is given.
+   * - ``i_vr_rsp_error``
+     - in
+     - 8
+     - The command failed.
+   * - ``o_cg_cmd_valid``
+     - out
+     - 8
+     - Clock-generator command valid per domain.
+   * - ``o_cg_cmd_ratio``
+     - out
+     - 8 x 6
+     - Commanded frequency ratio code.
+   * - ``i_cg_cmd_ready``
+     - in
+     - 8
+     - Clock generator accepts the command.
+   * - ``i_cg_rsp_valid``
+     - in
+     - 8
+     - Clock-generator response, one cycle.
+   * - ``i_cg_rsp_ratio``
+     - in
+     - 8 x 6
+     - Ratio in force when the response is given.
+   * - ``i_cg_rsp_error``
+     - in
+     - 8
+     - The command failed.
+   * - ``i_psel``, ``i_penable``, ``i_pwrite``
+     - in
+     - 1 each
+     - APB4 control.
+   * - ``i_paddr``
+     - in
+     - 16
+     - APB4 byte address. Bits [1:0] are ignored.
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB4 write data.
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB4 write strobes.
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB4 protection. Ignored.
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB4 read data.
+   * - ``o_pready``
+     - out
+     - 1
+     - APB4 ready.
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB4 error, valid while ``o_pready`` is high.
+   * - ``o_irq``
+     - out
+     - 1
+     - Interrupt, active high, level.
+
+No output depends combinationally on an input.
+
+Clock and reset
+---------------
+
+There is one clock and one reset domain. While ``i_rst_n`` is low at a rising
+edge, every register of the block takes its reset value at that edge. The
+inputs are then ignored, and the following outputs are low: ``o_pready``,
+``o_pslverr``, ``o_vr_cmd_valid``, ``o_cg_cmd_valid``, ``o_core_throttle``,
+``o_clk_stretch``, ``o_core_boost_ack``, ``o_core_grant`` and ``o_irq``. No
+port accepts a transfer while in reset, so a regulator or clock-generator
+response that arrives during reset is lost, and a command that was valid when
+reset was asserted is withdrawn.
+
+The first cycle in which ``i_rst_n`` is sampled high is cycle 0. An APB
+transfer whose setup phase is in cycle 0 completes normally. Register reset
+values are given in the register map. Every sequencer starts disabled, so
+nothing is sent to a regulator or clock generator until software enables the
+sequencers.
+
+The thermal trip pin passes through a two-flop synchronizer. Its value is
+readable in ``THERMAL`` three cycles after it changes.
+
+Timebase
+--------
+
+A 64-bit timestamp counts cycles. It is 0 in cycle 0 and increments by one
+every cycle. The control period is 4,000 cycles (10 us). The period strobe is
+high in every cycle whose timestamp is 3,999 modulo 4,000, so the first strobe
+is in cycle 3,999. Shadowed settings are applied at the rising edge that ends a
+strobe cycle, and the allocation pass of that period starts in the next cycle.
+
+First-droop path
+----------------
+
+Calibration
+~~~~~~~~~~~
+
+Every site has a calibration offset ``OFFSET`` (signed, 11 bits, in code units)
+and gain ``GAIN`` (unsigned, 14 bits, 12 fraction bits, so 0x1000 is 1.0).
+For a code ``x`` the full-precision value is
+
+``F = x * GAIN + 2048 - OFFSET * GAIN``
+
+and the calibrated sample is ``C = floor(F / 4096)``, which is
+``round((x - OFFSET) * GAIN / 4096)`` with halves rounded up. The comparators
+use ``C`` without saturation. The sample passed on to the spectrum path is
+``C`` saturated to 0 to 4,095. One calibrated LSB is 1/16 of a VID step, so a
+voltage of VID ``v`` reads as ``16 * v`` when the calibration is exact.
+
+Pipeline
+~~~~~~~~
+
+Let a code be sampled at rising edge ``n``. Its calibrated value is formed at
+edge ``n+1``, the site level it gives is registered at edge ``n+2``, the domain
+levels at edge ``n+3``, and ``o_core_throttle`` and ``o_clk_stretch`` show the
+result after edge ``n+4``. A crossing is therefore seen at every core of every
+domain in the site's mask within five rising edges, counting the one that
+samples the code.
+
+The calibration, thresholds, hysteresis, site enable, home domain and the
+nominal voltage of the home domain pass through a preparation register. A
+change that takes effect at edge ``w`` is used by the pipeline from edge
+``w+2`` on. The site masks and the droop times are used from edge ``w+1`` on.
+
+Comparators
+~~~~~~~~~~~
+
+The reference of a site is ``R = 16 * NV``, where ``NV`` is the nominal VID of
+the site's home domain (see `Nominal voltage`_). Each site has two comparators
+``k = 1, 2`` with a threshold ``THRESHk`` and a hysteresis ``HYSTk`` (12 bits
+each, calibrated units). The trip point is ``T = max(0, R - THRESHk)`` and the
+release point is ``T + HYSTk``, computed to 13 bits without saturation.
+
+A comparator is a flag. For each evaluated sample, a clear flag sets when
+``C < T``, and a set flag clears when ``C >= T + HYSTk``. The site level is 2
+when flag 2 is set, else 1 when flag 1 is set, else 0.
+
+A sample is evaluated when its valid bit is high, the site is enabled, and the
+site is not in fault after this sample's fault update. A sample that is not
+evaluated leaves both flags unchanged, except that a fault or a disabled site
+clears both flags and forces the level to 0. A missing sample is replaced by
+the last valid calibrated sample on the spectrum path.
+
+Missing and stuck samples
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every enabled site keeps three counts, each saturating at 65,535, and the last
+valid code (0 after reset):
+
+- ``miss`` counts consecutive cycles with the valid bit low and is 0 after a
+  valid cycle.
+- ``same`` counts consecutive valid samples whose code equals the last valid
+  code and is 0 after a valid sample with a different code. Invalid cycles
+  leave it unchanged.
+- ``good`` counts consecutive good samples while the site is in fault.
+
+With the limits ``MISS_LIMIT``, ``STUCK_LIMIT`` and ``GOOD_LIMIT`` (16 bits
+each), the missing condition is ``MISS_LIMIT != 0 and miss >= MISS_LIMIT`` and
+the stuck condition is ``STUCK_LIMIT != 0 and same >= STUCK_LIMIT``, both after
+the counts are updated for the present cycle. A good sample is a valid sample
+for which the stuck condition is false.
+
+A site enters fault in the cycle that either condition becomes true. While
+either condition holds, ``good`` is 0. While the site is in fault and neither
+condition holds, a good sample increments ``good`` and an invalid cycle sets it
+to 0. The fault clears when ``good`` reaches ``max(GOOD_LIMIT, 1)``, and
+``good`` returns to 0.
+
+``FAULT_MISS_STATUS`` bit ``s`` is set in every cycle in which site ``s`` has
+the missing condition, and ``FAULT_STUCK_STATUS`` likewise for the stuck
+condition. Both are sticky and cleared by software. The ``SENSE_FAULT``
+interrupt status is set when any site enters fault. A disabled site has all
+counts and its fault at 0.
+
+Domain levels
+~~~~~~~~~~~~~
+
+Every site has a domain mask ``SITE_MASK``. The input of domain ``d`` in a
+cycle is the highest site level over the sites whose mask has bit ``d`` set,
+or 0 if there is none. Conflicting sites therefore resolve to the highest
+request. A domain has a level ``L`` from 0 to 3, an escalation flag ``E``, an
+escalation base ``B``, a persistence count ``P`` and a hold count ``H``, all 0
+after reset. The floor of a domain is ``B`` when ``E`` is set, and ``L``
+otherwise. At every edge, with input ``I``, ``ESC_TIME`` and ``HOLD_TIME``:
+
+1. If ``I > L``: ``L`` becomes ``I``, and ``E``, ``P`` and ``H`` become 0.
+2. Else if ``L > 0`` and ``I >= floor``: ``H`` becomes 0. If ``L < 3`` and
+   ``ESC_TIME != 0``, ``P`` increments, and when it reaches ``ESC_TIME`` the
+   level escalates: ``L`` becomes ``L + 1``, ``P`` becomes 0, and if ``E`` was
+   clear, ``E`` is set and ``B`` becomes the old ``L``. At ``L = 3``, or with
+   ``ESC_TIME = 0``, ``P`` is 0.
+3. Else if ``L > 0`` (so ``I`` is below the floor): ``P`` becomes 0 and ``H``
+   increments. When it reaches ``max(HOLD_TIME, 1)``, ``L`` falls by one,
+   ``H`` becomes 0, and ``E`` clears if the new ``L`` is at or below ``B``.
+4. Else everything stays 0.
+
+An escalated level is thus held while the inputs stay at or above the level
+from which escalation began, and releases one step at a time once they fall
+below it. ``DROOP_ESC_STATUS`` bit ``d`` and the ``DROOP_ESCALATE`` interrupt
+status are set when domain ``d`` reaches level 3 by escalation.
+
+Throttle and stretch
+~~~~~~~~~~~~~~~~~~~~
+
+``o_core_throttle`` of core ``c`` is the larger of its domain's level and the
+core's damping pulse (level 1). Damping is not built, so the pulse is always
+0. ``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
+are registered and change together.
+
+Power allocation
+----------------
+
+Inputs of a pass
+~~~~~~~~~~~~~~~~
+
+A pass runs once per control period and starts in the cycle after the period
+strobe, when it samples ``i_core_req_level`` and ``i_core_boost_req``. It uses
+the budget ``BG``, which is the active ``BUDGET_CEIL`` until the capping unit
+is built, the active loop-group settings and the active VF table, all as they
+are after the apply at the strobe edge.
+
+The requested level of a domain is the highest requested level of its cores.
+Every core's demand ``d`` is ``POWER`` of its domain's requested level from
+the VF table. Its minimum in force is ``m = min(CORE_MIN, d)`` and its weight
+``w`` is ``CORE_WEIGHT``. Let ``M`` be the sum of ``m`` over all cores.
+
+Water fill
+~~~~~~~~~~
+
+When ``BG >= M``, the pass finds the largest ``lambda`` on the grid of
+multiples of 1/256 from 0 to 65,535 + 255/256 for which
+
+``sum over cores of min(d - m, lambda * w) <= BG - M``
+
+evaluated exactly, with fractions kept. Each core is granted
+``g = m + floor(min(d - m, lambda * w))``. A core with weight 0 is granted its
+minimum.
+
+When ``BG < M``, the minimums are scaled. The pass finds the largest ``s`` on
+the grid of multiples of 1/65,536 from 0 to 65,535/65,536 for which
+``sum of s * m <= BG``, evaluated exactly, and grants ``g = floor(s * m)``.
+``ALLOC_STATUS.SCALED`` reads 1 after such a pass.
+
+In both cases no core is granted more than its share of the exact fluid
+allocation, and the grants sum to at most ``BG``.
+
+Boost
+~~~~~
+
+After the fill, the remaining budget admits boost requests. The cores are
+visited once each, starting with core ``p mod NUM_CORES``, where ``p`` is the
+number of passes completed since reset, and going upwards with wrap-around.
+A visited core with its boost request set is admitted when the running sum of
+grants plus ``BOOST_QUANTUM`` is at most ``BG``. An admitted core's grant and
+the running sum both increase by ``BOOST_QUANTUM``, and its
+``o_core_boost_ack`` is high for the next period.
+
+Targets
+~~~~~~~
+
+The granted sum of a domain is the sum of its cores' grants, boosts included.
+The target level of a domain with cores is the highest level ``l`` at or below
+its requested level for which ``POWER[l]`` times its number of cores is at most
+its granted sum, or 0 when none fits. An empty domain has target 0, takes no
+part in the pass, and its sequencer never issues a command.
+
+Results
+~~~~~~~
+
+``o_core_grant``, ``o_core_boost_ack``, the target levels and the allocation
+status registers change together at one edge, at most 1,000 cycles after the
+period strobe, and hold until the next pass ends. The ``PERIOD`` interrupt
+status is set at that edge. All are 0 after reset.
+
+DVFS sequencing
+---------------
+
+Command ports
+~~~~~~~~~~~~~
+
+Each domain has a regulator port (VID codes) and a clock-generator port (ratio
+codes) of the same form. A command transfers at a rising edge where valid and
+ready are both high. Once valid is high, the valid bit and the code stay
+unchanged until the transfer, so a command is never withdrawn except by reset.
+A domain has at most one command outstanding over both ports, from the cycle
+its valid rises to its completion.
+
+The responder answers every accepted command exactly once, in order, with a
+one-cycle ``rsp_valid`` at a later edge than the transfer. The response
+carries the code in force when it is given, and ``rsp_error`` is set when the
+command failed. A response is taken at its edge as follows:
+
+- With a command of that port accepted and awaiting its answer, a response
+  with ``rsp_error`` set fails the command.
+- With a command of that port accepted and awaiting its answer, a response
+  with ``rsp_error`` clear and a code equal to the commanded code completes
+  the command.
+- Any other response is discarded and counted in ``DVFS_STRAY``. This
+  includes a late answer to a command that timed out, and every response to an
+  empty domain.
+
+Present codes
+~~~~~~~~~~~~~
+
+Every sequencer keeps the acknowledged VID and ratio, each with a known bit.
+A completed voltage command sets the VID to the commanded code and sets its
+known bit, and likewise for frequency. Both known bits are clear after reset,
+while the sequencers are disabled, and after a fault is cleared.
+
+Decisions
+~~~~~~~~~
+
+A sequencer is running when ``DVFS_CTRL.ENABLE`` is 1, no VF-table commit is
+pending, its domain is not empty and it is not in fault. A running sequencer
+with no command outstanding compares its codes with its target level ``T``
+(VID ``TV`` and ratio ``TR`` from the active VF table, with ``R0`` the ratio of
+level 0), and issues the first command that applies:
+
+1. Ratio unknown: a frequency command to ``R0``.
+2. VID unknown: a voltage command to ``TV``.
+3. ``TR`` above the ratio: a frequency command to ``TR`` when the VID is at
+   least ``TV``, otherwise a voltage command to ``TV``.
+4. ``TR`` below the ratio: a frequency command to ``TR``.
+5. ``TR`` equal to the ratio and the VID not ``TV``: a voltage command to
+   ``TV``.
+
+Voltage therefore rises before frequency and falls only after frequency. A
+target that changes during a command is taken at the next decision. A command
+is issued within four cycles after the conditions for it hold and its port's
+valid is low. After a fault is cleared, or when the sequencers are enabled,
+a sequencer thus resynchronizes with a frequency command to level 0, which
+every voltage the regulator produces supports, then a voltage command to its
+target, then a frequency command to its target.
+
+Faults
+~~~~~~
+
+A domain enters fault when its command is not accepted within
+``DVFS_ACCEPT_TIMEOUT`` cycles of valid rising, is not answered within
+``DVFS_RESPONSE_TIMEOUT`` cycles after its transfer, or is answered with an
+error. A timeout of 0 never expires. In fault the codes are held, no command
+is issued, ``DVFS_FAULT`` bit ``d`` is set, the ``DVFS_FAULT`` interrupt status
+is set and ``DOMAIN_STATE.CAUSE`` records the cause. A command whose accept
+timed out keeps its valid high until it transfers, and its answer is then
+discarded as stray. Writing 1 to ``DVFS_FAULT`` bit ``d`` clears the fault,
+clears both known bits and lets the domain resynchronize as soon as its ports
+are free.
+
+Enable and disable
+~~~~~~~~~~~~~~~~~~
+
+When ``ENABLE`` is cleared, no new command is issued. A command outstanding
+finishes, fails or times out as usual, and then the domain's known bits clear.
+The sequencers are disabled when ``ENABLE`` is 0 and no domain has a command
+outstanding, which ``DVFS_STATUS.ACTIVE`` reads as 0. Writes to the VF table
+and to ``VF_COMMIT`` complete with ``PSLVERR`` unless the sequencers are
+disabled.
+
+Nominal voltage
+~~~~~~~~~~~~~~~
+
+Each sequencer holds the nominal VID of its domain for the droop reference.
+It is ``DVFS_BOOT_VID`` while the VID is unknown, the lower of the
+acknowledged and commanded VID from the cycle a voltage command is issued
+until it completes, and the acknowledged VID otherwise. After a voltage command
+fails it keeps the lower value until the fault is cleared. It is a stored
+value, so a table change never moves it.
+
+The frequency-voltage invariant
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A VID ``v`` supports a ratio ``r`` when some level ``l`` of the active VF table
+has ``VID[l] <= v`` and ``RATIO[l] >= r``, or ``r <= RATIO[0]``. With a
+regulator that produces no VID below ``VID[0]``, and responders that change
+their output only on an accepted command, the rules above keep every domain's
+frequency supported by its voltage at every cycle.
+
+Registers
+---------
+
+APB4 transfers
+~~~~~~~~~~~~~~
+
+A write completes in its first access cycle with ``o_pready`` high (no wait
+state). A read has exactly one wait state: ``o_pready`` is low in its first
+access cycle and high in the second, with ``o_prdata``. ``o_prdata`` is 0 when
+``o_pready`` is low or ``o_pslverr`` is high. A write takes effect at the edge
+that completes it. A read returns the value in the cycle of its first access
+cycle.
+
+A transfer completes with ``o_pslverr`` high and changes nothing when:
+
+- the address is not mapped (this includes every reserved region and array
+  entries beyond the build's sizes);
+- it writes a read-only register;
+- it writes with ``i_pstrb`` other than ``4'b1111``;
+- it writes the VF table or ``VF_COMMIT`` while the sequencers are not disabled;
+- it writes 1 to ``VF_COMMIT`` while the VF table is not non-decreasing in both
+  VID and ratio from level 0 to level 7 (an illegal encoding).
+
+Unused bits read as 0 and ignore writes.
+
+Access types
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Type
+     - Behaviour
+   * - RW
+     - Read and write. Takes effect when written.
+   * - SH
+     - Shadowed, loop group. A write goes to the shadow copy, and a read returns
+       the shadow. The active copy takes the shadow at the apply after
+       ``COMMIT.LOOP``.
+   * - VF
+     - Shadowed, VF table. As SH, applied after ``VF_COMMIT``.
+   * - RO
+     - Read only.
+   * - W1C
+     - Sticky status. Set by hardware, cleared by writing 1. A hardware set in
+       the same cycle as a clear wins.
+   * - CNT
+     - Saturating counter. Any write sets it to the count of events in that
+       same cycle (0 or 1).
+   * - CMD
+     - Writing 1 requests the action and the bit reads 1 until it is done.
+       Writing 0 has no effect.
+
+Commit groups
+~~~~~~~~~~~~~
+
+Writing 1 to ``COMMIT.LOOP`` marks the loop group pending. At the next period
+strobe edge every SH register is copied from its shadow to its active copy and
+``COMMIT.LOOP`` reads 0 again. A commit whose write completes at a strobe edge
+is applied at the following strobe. A write to an SH register at the apply edge
+reaches only the shadow.
+
+Writing 1 to ``VF_COMMIT`` while the sequencers are disabled marks the VF table
+pending, and it is applied at the next period strobe edge in the same way.
+While it is pending, a sequencer does not start even if ``ENABLE`` is set. The
+active VF table can therefore change only while no command is outstanding and
+no sequencer is running.
+
+Interrupts
+~~~~~~~~~~
+
+``IRQ_STATUS`` bits are W1C. ``o_irq`` is high while any bit of
+``IRQ_STATUS & IRQ_ENABLE`` is set, from the cycle the bit reads 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - ``SENSE_FAULT``
+     - a site enters fault
+   * - 1
+     - ``DVFS_FAULT``
+     - a domain enters fault
+   * - 2
+     - ``DROOP_ESCALATE``
+     - a domain reaches level 3 by escalation
+   * - 3
+     - ``PERIOD``
+     - an allocation pass ends
+   * - 4 to 15
+     - reserved
+     - resonance, sweep done, thermal and log events of the later units
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Hardware set and W1C write of one bit in one cycle
+     - The bit stays set.
+   * - Two events for one status bit in one cycle
+     - The bit is set once.
+   * - ``COMMIT.LOOP`` or ``VF_COMMIT`` written at a strobe edge
+     - Applied at the next strobe.
+   * - SH or VF register written at the apply edge
+     - The shadow takes the write, the active copy the old shadow.
+   * - ``COMMIT.LOOP`` written while pending
+     - No effect, no error.
+   * - ``ENABLE`` set while the VF table is pending
+     - Accepted. The sequencers start after the apply.
+   * - ``DVFS_FAULT`` cleared in the cycle the domain faults again
+     - The fault stays and no resynchronization starts.
+   * - CNT written in the cycle of an event
+     - The counter reads 1.
+   * - Response on both ports of a domain in one cycle
+     - Each is taken by its own rule. At most one can complete a command.
+
+Register map
+~~~~~~~~~~~~
+
+Address bits [15:12] select a region. Region 0x3 (spectrum), 0x4 (detection),
+0x5 (damping), 0x6 (telemetry), 0x7 (capping) and 0xA (event log) are reserved,
+as are 0xB to 0xF.
+
+Global region, 0x0000
+^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``ID``
+     - RO
+     - [31:0] 0x574B5043
+   * - 0x004
+     - ``BUILD``
+     - RO
+     - [7:0] NUM_CORES, [15:8] NUM_SITES, [23:16] NUM_BINS
+   * - 0x008
+     - ``IRQ_STATUS``
+     - W1C
+     - [3:0] as above, 0
+   * - 0x00C
+     - ``IRQ_ENABLE``
+     - RW
+     - [3:0], 0
+   * - 0x010
+     - ``COMMIT``
+     - CMD
+     - [0] reserved for the spectrum group, reads 0; [1] ``LOOP``
+   * - 0x018
+     - ``TIMESTAMP_LO``
+     - RO
+     - [31:0]. A read also copies bits [63:32] to ``TIMESTAMP_HI``.
+   * - 0x01C
+     - ``TIMESTAMP_HI``
+     - RO
+     - [31:0] the copy made by the last ``TIMESTAMP_LO`` read, 0
+   * - 0x020
+     - ``THERMAL``
+     - RO
+     - [0] synchronized ``i_therm_trip``
+
+Sense region, 0x1000
+^^^^^^^^^^^^^^^^^^^^
+
+Site ``s`` has a block at 0x1000 + 32 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000 + 32 s
+     - ``SITE_CTRL``
+     - RW
+     - [0] ``ENABLE`` 0; [6:4] ``HOME`` domain 0
+   * - 0x004 + 32 s
+     - ``SITE_CAL``
+     - RW
+     - [10:0] ``OFFSET`` signed 0; [29:16] ``GAIN`` 0x1000
+   * - 0x008 + 32 s
+     - ``SITE_THRESH``
+     - RW
+     - [11:0] ``THRESH1`` 0; [27:16] ``THRESH2`` 0
+   * - 0x00C + 32 s
+     - ``SITE_HYST``
+     - RW
+     - [11:0] ``HYST1`` 0; [27:16] ``HYST2`` 0
+   * - 0x010 + 32 s
+     - ``SITE_STATUS``
+     - RO
+     - [1:0] site level; [2] in fault; [15:4] last calibrated sample
+   * - 0x800
+     - ``FAULT_MISS_LIMIT``
+     - RW
+     - [15:0] 0
+   * - 0x804
+     - ``FAULT_STUCK_LIMIT``
+     - RW
+     - [15:0] 0
+   * - 0x808
+     - ``FAULT_GOOD_LIMIT``
+     - RW
+     - [15:0] 0
+   * - 0x810
+     - ``FAULT_MISS_STATUS``
+     - W1C
+     - [NUM_SITES-1:0] 0
+   * - 0x814
+     - ``FAULT_STUCK_STATUS``
+     - W1C
+     - [NUM_SITES-1:0] 0
+   * - 0x818
+     - ``FAULT_LIVE``
+     - RO
+     - [NUM_SITES-1:0] site in fault
+
+Droop region, 0x2000
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000 + 4 s
+     - ``SITE_MASK``
+     - RW
+     - [7:0] domains of site ``s``, 0
+   * - 0x100
+     - ``DROOP_ESC_TIME``
+     - RW
+     - [15:0] cycles, 0 (no escalation)
+   * - 0x104
+     - ``DROOP_HOLD_TIME``
+     - RW
+     - [15:0] cycles, 0
+   * - 0x108
+     - ``DROOP_LEVEL``
+     - RO
+     - [2d+1:2d] level of domain ``d``
+   * - 0x10C
+     - ``DROOP_ESC_STATUS``
+     - W1C
+     - [7:0] 0
+
+Allocation region, 0x8000
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``BUDGET_CEIL``
+     - SH
+     - [21:0] power units, 0
+   * - 0x004
+     - ``BOOST_QUANTUM``
+     - SH
+     - [15:0] power units, 0
+   * - 0x008
+     - ``ALLOC_STATUS``
+     - RO
+     - [0] ``SCALED``; [27:16] cycles of the last pass
+   * - 0x00C
+     - ``GRANT_SUM``
+     - RO
+     - [21:0] sum of the grants of the last pass
+   * - 0x010
+     - ``BUDGET``
+     - RO
+     - [21:0] budget of the last pass
+   * - 0x100 + 4 c
+     - ``CORE_MIN``
+     - SH
+     - [15:0] minimum of core ``c``, 0
+   * - 0x200 + 4 c
+     - ``CORE_WEIGHT``
+     - SH
+     - [7:0] weight of core ``c``, 1
+   * - 0x300 + 4 c
+     - ``CORE_GRANT``
+     - RO
+     - [15:0] grant of core ``c``
+   * - 0x400 + 4 d
+     - ``DOMAIN_TARGET``
+     - RO
+     - [2:0] target level; [6:4] requested level of domain ``d``
+
+DVFS region, 0x9000
+^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``DVFS_CTRL``
+     - RW
+     - [0] ``ENABLE`` 0
+   * - 0x004
+     - ``DVFS_STATUS``
+     - RO
+     - [7:0] command outstanding per domain; [8] ``ACTIVE``; [9] VF table pending
+   * - 0x008
+     - ``DVFS_FAULT``
+     - W1C
+     - [7:0] domain in fault, 0. Clearing a bit clears the fault.
+   * - 0x00C
+     - ``DVFS_STRAY``
+     - CNT
+     - [15:0] stray responses, 0
+   * - 0x010
+     - ``DVFS_ACCEPT_TIMEOUT``
+     - RW
+     - [23:0] cycles, 0
+   * - 0x014
+     - ``DVFS_RESPONSE_TIMEOUT``
+     - RW
+     - [23:0] cycles, 0
+   * - 0x018
+     - ``DVFS_BOOT_VID``
+     - RW
+     - [7:0] 0
+   * - 0x01C
+     - ``VF_COMMIT``
+     - CMD
+     - [0]
+   * - 0x020 + 4 d
+     - ``DOMAIN_STATE``
+     - RO
+     - [7:0] VID; [13:8] ratio; [16] VID known; [17] ratio known; [18] fault;
+       [21:19] cause; [22] command outstanding; [26:24] target level
+   * - 0x100 + 8 l
+     - ``VF_LEVEL``
+     - VF
+     - [7:0] ``VID``, 0; [13:8] ``RATIO``, 0
+   * - 0x104 + 8 l
+     - ``VF_POWER``
+     - VF
+     - [15:0] ``POWER`` per core, 0; [31:16] ``ENERGY_SCALE``, 0
+
+Fault causes are 1 regulator accept timeout, 2 regulator response timeout,
+3 regulator error, 4 clock-generator accept timeout, 5 clock-generator
+response timeout and 6 clock-generator error.
+
+Parts not yet built
+-------------------
+
+The following rules are settled for the units of later releases, and their
+tests are in the test plan.
+
+- The decimator supports even ratios from 4 to 64. Its CIC decimates by R/2,
+  and the compensating FIR runs at twice the output rate, rejects everything
+  above 0.6 of the output rate, and is followed by a decimation by two, so
+  tones above the output band do not fold into the passband.
+- Each event-log entry that names a spectrum snapshot slot keeps the slot
+  reserved after the entry is popped, until software writes the slot number to
+  a release register. A slot is reused only after its release.
+- Until the capping unit is built, the budget is ``BUDGET_CEIL``, and the
+  thermal trip is only readable in ``THERMAL``.
+- ``i_core_events`` and ``i_domain_temp`` are ignored, and the damping pulse
+  of every core is 0.
+
+Unit interfaces
+---------------
+
+The units are connected as below. Every unit uses ``i_clk`` and ``i_rst_n``,
+and the types are those of ``wk_pkg``. Arrays are packed, indexed by site,
+core, domain or level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Inputs
+     - Outputs
+   * - ``wk_timebase``
+     - none
+     - ``o_period_strobe``, ``o_timestamp``
+   * - ``wk_sync``
+     - ``i_async``
+     - ``o_sync``
+   * - ``wk_sense``
+     - ``i_code``, ``i_valid``, ``i_site_cfg``, ``i_fault_cfg``,
+       ``i_nominal_vid``
+     - ``o_site_level`` (registered at edge n+2), ``o_cal_sample`` and
+       ``o_cal_valid`` (registered at edge n+2), ``o_site_fault``,
+       ``o_miss_set``, ``o_stuck_set``, ``o_fault_enter``
+   * - ``wk_droop``
+     - ``i_site_level``, ``i_site_mask``, ``i_cfg``, ``i_damp_pulse``
+     - ``o_core_throttle``, ``o_clk_stretch``, ``o_domain_level``,
+       ``o_escalate``
+   * - ``wk_alloc``
+     - ``i_sample``, ``i_start``, ``i_budget``, ``i_quantum``, ``i_core_min``,
+       ``i_core_weight``, ``i_vf``, ``i_core_req_level``, ``i_core_boost_req``
+     - ``o_core_grant``, ``o_core_boost_ack``, ``o_domain_target``,
+       ``o_domain_req``, ``o_done``, ``o_busy``, ``o_grant_sum``,
+       ``o_budget``, ``o_scaled``, ``o_cycles``
+   * - ``wk_dvfs``
+     - ``i_cfg``, ``i_vf``, ``i_vf_pending``, ``i_domain_target``,
+       ``i_fault_clear``, ``i_stray_clear``, the command and response ports
+     - the command ports, ``o_nominal_vid``, ``o_status``, ``o_active``,
+       ``o_fault_set``, ``o_stray_count``, ``o_stray_event``
+   * - ``wk_regs``
+     - APB, ``i_period_strobe``, ``i_timestamp``, ``i_therm_trip``, status
+       and event inputs of every unit
+     - APB, ``o_irq``, the settings of every unit, ``o_fault_clear``,
+       ``o_stray_clear``, ``o_vf_pending``
+
+``wk_alloc`` samples the core requests in the cycle ``i_sample`` is high and
+uses ``i_budget`` in the cycle ``i_start`` is high. In this release both are
+the period strobe delayed by one cycle. ``o_done`` is a one-cycle pulse in the
+cycle the results change. ``wk_regs`` applies the shadowed groups at the
+period strobe and holds the active copies on its outputs. ``o_fault_clear``
+and ``o_stray_clear`` are high in the access cycle in which the APB write
+completes, so the sequencer acts at the same edge as the write.

@@ -1,0 +1,223 @@
+// Winkler-PCU types and widths
+
+package wk_pkg;
+
+  // Fixed sizes
+  localparam int NUM_DOMAINS = 8;
+  localparam int NUM_LEVELS = 8;
+  localparam int NUM_EVENTS = 4;
+  localparam int DOMAIN_W = 3;
+  localparam int LEVEL_W = 3;
+
+  // Timebase
+  localparam int PERIOD_CYCLES = 4000;
+  localparam int PERIOD_CNT_W = 12;
+  localparam int TIMESTAMP_W = 64;
+
+  // Sensor front end
+  localparam int SENSE_CODE_W = 10;
+  localparam int CAL_W = 12;
+  localparam int CAL_OFFSET_W = 11;
+  localparam int CAL_GAIN_W = 14;
+  localparam int CAL_GAIN_FRAC = 12;
+  localparam int CAL_FULL_W = 27;
+  localparam int CAL_THRESH_W = 12;
+  localparam int SITE_LEVEL_W = 2;
+  localparam int FAULT_CNT_W = 16;
+  localparam int VID_TO_CAL_SHIFT = 4;
+
+  // Droop response
+  localparam int THROTTLE_W = 2;
+  localparam int DROOP_TIME_W = 16;
+
+  // Core activity inputs
+  localparam int EVENT_CNT_W = 2;
+  localparam int TEMP_W = 10;
+
+  // Power allocation
+  localparam int POWER_W = 16;
+  localparam int WEIGHT_W = 8;
+  localparam int BUDGET_W = 22;
+  localparam int ENERGY_SCALE_W = 16;
+  localparam int LAMBDA_INT_W = 16;
+  localparam int LAMBDA_FRAC_W = 8;
+  localparam int SCALE_FRAC_W = 16;
+  localparam int ALLOC_CYCLES_W = 12;
+
+  // Voltage and frequency
+  localparam int VID_W = 8;
+  localparam int RATIO_W = 6;
+  localparam int DVFS_TIMEOUT_W = 24;
+  localparam int DVFS_CAUSE_W = 3;
+  localparam int COUNTER_W = 16;
+
+  // APB
+  localparam int APB_ADDR_W = 16;
+  localparam int APB_DATA_W = 32;
+  localparam int APB_STRB_W = APB_DATA_W / 8;
+
+  // Register regions, address bits [15:12]
+  localparam logic [3:0] REGION_GLOBAL = 4'h0;
+  localparam logic [3:0] REGION_SENSE = 4'h1;
+  localparam logic [3:0] REGION_DROOP = 4'h2;
+  localparam logic [3:0] REGION_SPECTRUM = 4'h3;
+  localparam logic [3:0] REGION_RESDET = 4'h4;
+  localparam logic [3:0] REGION_DAMP = 4'h5;
+  localparam logic [3:0] REGION_TELEM = 4'h6;
+  localparam logic [3:0] REGION_CAP = 4'h7;
+  localparam logic [3:0] REGION_ALLOC = 4'h8;
+  localparam logic [3:0] REGION_DVFS = 4'h9;
+  localparam logic [3:0] REGION_LOG = 4'hA;
+
+  // Global region offsets
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_BUILD = 12'h004;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h008;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h00C;
+  localparam logic [11:0] REG_COMMIT = 12'h010;
+  localparam logic [11:0] REG_TIMESTAMP_LO = 12'h018;
+  localparam logic [11:0] REG_TIMESTAMP_HI = 12'h01C;
+  localparam logic [11:0] REG_THERMAL = 12'h020;
+  localparam logic [31:0] ID_VALUE = 32'h574B_5043;
+
+  // Sense region offsets
+  localparam int SENSE_SITE_STRIDE = 32;
+  localparam logic [11:0] REG_SITE_CTRL = 12'h000;
+  localparam logic [11:0] REG_SITE_CAL = 12'h004;
+  localparam logic [11:0] REG_SITE_THRESH = 12'h008;
+  localparam logic [11:0] REG_SITE_HYST = 12'h00C;
+  localparam logic [11:0] REG_SITE_STATUS = 12'h010;
+  localparam logic [11:0] REG_FAULT_MISS_LIMIT = 12'h800;
+  localparam logic [11:0] REG_FAULT_STUCK_LIMIT = 12'h804;
+  localparam logic [11:0] REG_FAULT_GOOD_LIMIT = 12'h808;
+  localparam logic [11:0] REG_FAULT_MISS_STATUS = 12'h810;
+  localparam logic [11:0] REG_FAULT_STUCK_STATUS = 12'h814;
+  localparam logic [11:0] REG_FAULT_LIVE = 12'h818;
+
+  // Droop region offsets
+  localparam logic [11:0] REG_SITE_MASK = 12'h000;
+  localparam logic [11:0] REG_DROOP_ESC_TIME = 12'h100;
+  localparam logic [11:0] REG_DROOP_HOLD_TIME = 12'h104;
+  localparam logic [11:0] REG_DROOP_LEVEL = 12'h108;
+  localparam logic [11:0] REG_DROOP_ESC_STATUS = 12'h10C;
+
+  // Allocation region offsets
+  localparam logic [11:0] REG_BUDGET_CEIL = 12'h000;
+  localparam logic [11:0] REG_BOOST_QUANTUM = 12'h004;
+  localparam logic [11:0] REG_ALLOC_STATUS = 12'h008;
+  localparam logic [11:0] REG_GRANT_SUM = 12'h00C;
+  localparam logic [11:0] REG_BUDGET = 12'h010;
+  localparam logic [11:0] REG_CORE_MIN = 12'h100;
+  localparam logic [11:0] REG_CORE_WEIGHT = 12'h200;
+  localparam logic [11:0] REG_CORE_GRANT = 12'h300;
+  localparam logic [11:0] REG_DOMAIN_TARGET = 12'h400;
+
+  // DVFS region offsets
+  localparam logic [11:0] REG_DVFS_CTRL = 12'h000;
+  localparam logic [11:0] REG_DVFS_STATUS = 12'h004;
+  localparam logic [11:0] REG_DVFS_FAULT = 12'h008;
+  localparam logic [11:0] REG_DVFS_STRAY = 12'h00C;
+  localparam logic [11:0] REG_DVFS_ACCEPT_TIMEOUT = 12'h010;
+  localparam logic [11:0] REG_DVFS_RESPONSE_TIMEOUT = 12'h014;
+  localparam logic [11:0] REG_DVFS_BOOT_VID = 12'h018;
+  localparam logic [11:0] REG_VF_COMMIT = 12'h01C;
+  localparam logic [11:0] REG_DOMAIN_STATE = 12'h020;
+  localparam logic [11:0] REG_VF_ENTRY = 12'h100;
+
+  // Interrupt status bits
+  localparam int IRQ_SENSE_FAULT = 0;
+  localparam int IRQ_DVFS_FAULT = 1;
+  localparam int IRQ_DROOP_ESCALATE = 2;
+  localparam int IRQ_PERIOD = 3;
+  localparam int IRQ_W = 4;
+
+  // DVFS fault causes
+  typedef enum logic [DVFS_CAUSE_W-1:0] {
+    CAUSE_NONE = 3'd0,
+    CAUSE_VR_ACCEPT = 3'd1,
+    CAUSE_VR_RESPONSE = 3'd2,
+    CAUSE_VR_ERROR = 3'd3,
+    CAUSE_CG_ACCEPT = 3'd4,
+    CAUSE_CG_RESPONSE = 3'd5,
+    CAUSE_CG_ERROR = 3'd6
+  } dvfs_cause_e;
+
+  // Scalar types
+  typedef logic [LEVEL_W-1:0] level_t;
+  typedef logic [SITE_LEVEL_W-1:0] site_level_t;
+  typedef logic [THROTTLE_W-1:0] throttle_t;
+  typedef logic [SENSE_CODE_W-1:0] sense_code_t;
+  typedef logic [CAL_W-1:0] cal_t;
+  typedef logic [VID_W-1:0] vid_t;
+  typedef logic [RATIO_W-1:0] ratio_t;
+  typedef logic [POWER_W-1:0] power_t;
+  typedef logic [WEIGHT_W-1:0] weight_t;
+  typedef logic [BUDGET_W-1:0] budget_t;
+  typedef logic [NUM_DOMAINS-1:0] domain_mask_t;
+  typedef logic [NUM_EVENTS-1:0][EVENT_CNT_W-1:0] core_events_t;
+
+  // Operating point
+  typedef struct packed {
+    logic [ENERGY_SCALE_W-1:0] energy_scale;
+    power_t                    power;
+    ratio_t                    ratio;
+    vid_t                      vid;
+  } vf_entry_t;
+
+  // Site front-end settings
+  typedef struct packed {
+    logic [CAL_THRESH_W-1:0]        hyst2;
+    logic [CAL_THRESH_W-1:0]        hyst1;
+    logic [CAL_THRESH_W-1:0]        thresh2;
+    logic [CAL_THRESH_W-1:0]        thresh1;
+    logic [CAL_GAIN_W-1:0]          gain;
+    logic signed [CAL_OFFSET_W-1:0] offset;
+    logic [DOMAIN_W-1:0]            home;
+    logic                           enable;
+  } sense_site_cfg_t;
+
+  typedef struct packed {
+    logic [FAULT_CNT_W-1:0] good_limit;
+    logic [FAULT_CNT_W-1:0] stuck_limit;
+    logic [FAULT_CNT_W-1:0] miss_limit;
+  } sense_fault_cfg_t;
+
+  typedef struct packed {
+    logic [DROOP_TIME_W-1:0] hold_time;
+    logic [DROOP_TIME_W-1:0] esc_time;
+  } droop_cfg_t;
+
+  typedef struct packed {
+    vid_t                      boot_vid;
+    logic [DVFS_TIMEOUT_W-1:0] response_timeout;
+    logic [DVFS_TIMEOUT_W-1:0] accept_timeout;
+    logic                      enable;
+  } dvfs_cfg_t;
+
+  typedef struct packed {
+    level_t      target;
+    logic        busy;
+    dvfs_cause_e cause;
+    logic        fault;
+    logic        f_known;
+    logic        v_known;
+    ratio_t      ratio;
+    vid_t        vid;
+  } dvfs_domain_status_t;
+
+  // Domain of a core: contiguous groups
+  function automatic logic [DOMAIN_W-1:0] core_domain(input int core, input int num_cores);
+    return DOMAIN_W'((core * NUM_DOMAINS) / num_cores);
+  endfunction
+
+  // Cores in a domain
+  function automatic int domain_cores(input int domain, input int num_cores);
+    int count;
+    count = 0;
+    for (int core = 0; core < num_cores; core++) begin
+      if ((core * NUM_DOMAINS) / num_cores == domain) count++;
+    end
+    return count;
+  endfunction
+
+endpackage
