@@ -1,0 +1,1085 @@
+// Controller reference model
+
+#include "wk_model.h"
+
+#include <algorithm>
+#include <cstdio>
+#include <sstream>
+
+namespace wk {
+
+namespace {
+
+constexpr int kMaxMessages = 20;
+constexpr uint32_t kCountMax = 65535;
+constexpr uint64_t kPeriod = 4000;
+constexpr uint64_t kPassBound = 1000;
+constexpr uint64_t kIssueBound = 4;
+
+// Interrupt status bits
+constexpr uint8_t kIrqSenseFault = 1u << 0;
+constexpr uint8_t kIrqDvfsFault = 1u << 1;
+constexpr uint8_t kIrqDroopEscalate = 1u << 2;
+constexpr uint8_t kIrqPeriod = 1u << 3;
+
+// Fault causes
+constexpr uint8_t kCauseAccept[2] = {1, 4};
+constexpr uint8_t kCauseResponse[2] = {2, 5};
+constexpr uint8_t kCauseError[2] = {3, 6};
+
+int core_domain(int core) { return (core * kNumDomains) / kNumCores; }
+
+int64_t floor_div_4096(int64_t value) {
+  return value >= 0 ? value / 4096 : -((-value + 4095) / 4096);
+}
+
+uint32_t saturate_count(uint32_t value) { return value >= kCountMax ? kCountMax : value + 1; }
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+const char* port_name(int port) { return port == 0 ? "voltage" : "frequency"; }
+
+}  // namespace
+
+Model::Model(uint64_t seed) : seed_(seed) { reset_state(); }
+
+void Model::error(uint64_t cycle, const std::string& text) {
+  ++errors_;
+  if (static_cast<int>(messages_.size()) < kMaxMessages) {
+    messages_.push_back("cycle " + std::to_string(cycle) + ": " + text);
+  } else if (static_cast<int>(messages_.size()) == kMaxMessages) {
+    messages_.push_back("further mismatches counted but not recorded");
+  }
+}
+
+bool Model::domain_empty(int domain) {
+  for (int core = 0; core < kNumCores; ++core)
+    if (core_domain(core) == domain) return false;
+  return true;
+}
+
+int32_t Model::site_trip(int site, int comparator) const {
+  const Prepared& p = prepared_[site];
+  const int32_t reference = 16 * static_cast<int32_t>(p.nominal);
+  return std::max<int32_t>(0, reference - p.config.thresh[comparator]);
+}
+
+int Model::expected_throttle(int core) const { return throttle_out_[core_domain(core)]; }
+
+uint8_t Model::nominal_vid(int domain) const {
+  const Sequencer& q = dvfs_[domain];
+  if (!q.vid_known) return boot_vid_;
+  if (q.nominal_low) return std::min(q.vid, q.nominal_command);
+  return q.vid;
+}
+
+// Return every register and pipeline stage to its reset value
+void Model::reset_state() {
+  in_reset_ = true;
+  site_config_.assign(kNumSites, SiteConfig());
+  prepared_.assign(kNumSites, Prepared());
+  sites_.assign(kNumSites, Site());
+  site_mask_.assign(kNumSites, 0);
+  domains_.fill(Domain());
+  miss_limit_ = stuck_limit_ = good_limit_ = 0;
+  miss_status_ = stuck_status_ = 0;
+  esc_time_ = hold_time_ = 0;
+  esc_status_ = 0;
+  throttle_out_.fill(0);
+  stretch_out_.fill(false);
+
+  irq_status_ = irq_enable_ = 0;
+  loop_pending_ = false;
+  timestamp_ = 0;
+  timestamp_high_ = 0;
+  thermal_.fill(false);
+  irq_out_ = false;
+
+  budget_shadow_ = budget_active_ = 0;
+  quantum_shadow_ = quantum_active_ = 0;
+  min_shadow_.assign(kNumCores, 0);
+  min_active_.assign(kNumCores, 0);
+  weight_shadow_.assign(kNumCores, 1);
+  weight_active_.assign(kNumCores, 1);
+  result_ = Results();
+  pass_ = Pass();
+  passes_ = 0;
+
+  dvfs_enable_ = false;
+  accept_timeout_ = response_timeout_ = 0;
+  boot_vid_ = 0;
+  vf_shadow_.fill(VfEntry());
+  vf_active_.fill(VfEntry());
+  vf_pending_ = false;
+  stray_sum_ = stray_any_ = 0;
+  dvfs_.fill(Sequencer());
+
+  apb_ = Apb::kIdle;
+  apb_error_ = false;
+  write_now_ = false;
+  pready_out_ = pslverr_out_ = false;
+  prdata_out_ = ReadPrediction();
+  prdata_out_.mapped = true;
+  prdata_out_.value = 0;
+}
+
+void Model::edge(const PortSample& s) {
+  ++edge_;
+  if (!seen_reset_) {
+    if (!s.rst_n) {
+      seen_reset_ = true;
+      reset_state();
+    }
+    return;
+  }
+
+  // Learn what the DUT did at the previous edge, then compare
+  observe_pass(s);
+  observe_commands(s);
+  compare_outputs(s);
+
+  if (!s.rst_n) {
+    reset_state();
+    return;
+  }
+  in_reset_ = false;
+  step(s);
+}
+
+// Pass results: detect the edge at which the DUT changed them
+void Model::observe_pass(const PortSample& s) {
+  const uint64_t previous = edge_ - 1;
+  auto matches = [&](const Results& r) {
+    for (int core = 0; core < kNumCores; ++core)
+      if (s.core_grant[core] != r.grant[core] || s.core_boost_ack[core] != r.boost_ack[core]) return false;
+    return true;
+  };
+
+  if (pass_.pending) {
+    if (!matches(result_)) {
+      if (!matches(pass_.next)) {
+        for (int core = 0; core < kNumCores; ++core) {
+          if (s.core_grant[core] != pass_.next.grant[core] || s.core_boost_ack[core] != pass_.next.boost_ack[core]) {
+            error(s.cycle, "pass " + std::to_string(passes_) + " core " + std::to_string(core) + " grant " +
+                               std::to_string(s.core_grant[core]) + " ack " + std::to_string(s.core_boost_ack[core]) +
+                               ", expected grant " + std::to_string(pass_.next.grant[core]) + " ack " +
+                               std::to_string(pass_.next.boost_ack[core]));
+            break;
+          }
+        }
+      }
+      commit_pass(previous, true, s.cycle);
+    } else if (previous > pass_.strobe_edge + kPassBound) {
+      if (pass_.visible)
+        error(s.cycle, "pass results not seen within " + std::to_string(kPassBound) + " cycles of the strobe");
+      commit_pass(previous, false, s.cycle);
+    }
+    return;
+  }
+
+  ++compares_;
+  for (int core = 0; core < kNumCores; ++core) {
+    if (s.core_grant[core] != result_.grant[core] || s.core_boost_ack[core] != result_.boost_ack[core]) {
+      error(s.cycle, "core " + std::to_string(core) + " grant " + std::to_string(s.core_grant[core]) + " ack " +
+                         std::to_string(s.core_boost_ack[core]) + " changed outside a pass, expected grant " +
+                         std::to_string(result_.grant[core]) + " ack " + std::to_string(result_.boost_ack[core]));
+      break;
+    }
+  }
+}
+
+void Model::commit_pass(uint64_t done_edge, bool check_bound, uint64_t cycle) {
+  if (check_bound) {
+    if (done_edge < pass_.strobe_edge + 1 || done_edge > pass_.strobe_edge + kPassBound)
+      error(cycle, "pass results changed " + std::to_string(done_edge - pass_.strobe_edge) +
+                       " cycles after the strobe, allowed 1 to " + std::to_string(kPassBound));
+  }
+  for (int d = 0; d < kNumDomains; ++d) {
+    if (pass_.next.target[d] != result_.target[d]) {
+      dvfs_[d].previous_target = result_.target[d];
+      dvfs_[d].target_edge = done_edge;
+    }
+  }
+  result_ = pass_.next;
+  pass_.pending = false;
+  irq_status_ |= kIrqPeriod;
+  irq_out_ = (irq_status_ & irq_enable_) != 0;
+  ++passes_;
+}
+
+// Command ports: stability, and each valid rise against the decision rules
+void Model::observe_commands(const PortSample& s) {
+  for (int d = 0; d < kNumDomains; ++d) {
+    Sequencer& q = dvfs_[d];
+    for (int port = 0; port < 2; ++port) {
+      const bool valid = port == kVoltage ? s.vr_cmd_valid[d] : s.cg_cmd_valid[d];
+      const uint8_t code = port == kVoltage ? s.vr_cmd_vid[d] : s.cg_cmd_ratio[d];
+      if (q.port_valid[port]) {
+        if (!valid || code != q.port_code[port]) {
+          error(s.cycle, "domain " + std::to_string(d) + " " + port_name(port) + " command " +
+                             std::to_string(q.port_code[port]) + " changed to valid " + std::to_string(valid) +
+                             " code " + std::to_string(code) + " before its transfer");
+          q.port_valid[port] = valid;
+          q.port_code[port] = code;
+        }
+      } else if (valid) {
+        check_issue(d, port, code, s);
+      }
+    }
+  }
+
+  // Overdue commands
+  for (int d = 0; d < kNumDomains; ++d) {
+    Sequencer& q = dvfs_[d];
+    if (!q.ready || q.overdue_reported || q.command.active) continue;
+    if (edge_ - 1 < q.ready_since + kIssueBound) continue;
+    if (pass_.pending && !(decide(d, pass_.next.target[d]) == q.ready_decision)) continue;
+    q.overdue_reported = true;
+    error(s.cycle, "domain " + std::to_string(d) + " " + port_name(q.ready_decision.port) + " command " +
+                       std::to_string(q.ready_decision.code) + " not issued within " + std::to_string(kIssueBound) +
+                       " cycles of its conditions");
+  }
+}
+
+void Model::check_issue(int d, int port, uint8_t code, const PortSample& s) {
+  Sequencer& q = dvfs_[d];
+  const uint64_t rise = edge_ - 1;
+  ++commands_seen_;
+  std::string what = "domain " + std::to_string(d) + " " + port_name(port) + " command " + std::to_string(code);
+
+  if (in_reset_) {
+    error(s.cycle, what + " valid after reset");
+  } else if (domain_empty(d)) {
+    error(s.cycle, what + " issued on an empty domain");
+  } else if (!dvfs_enable_) {
+    error(s.cycle, what + " issued while ENABLE is 0");
+  } else if (vf_pending_) {
+    error(s.cycle, what + " issued while the VF table is pending");
+  } else if (q.fault) {
+    error(s.cycle, what + " issued in fault");
+  } else if (q.command.active) {
+    error(s.cycle, what + " issued with a command outstanding");
+  } else {
+    const Decision now = decide(d, result_.target[d]);
+    Decision seen;
+    seen.valid = true;
+    seen.port = port;
+    seen.code = code;
+    bool ok = now == seen;
+    if (!ok && rise <= q.target_edge + kIssueBound) ok = decide(d, q.previous_target) == seen;
+    if (!ok && pass_.pending && decide(d, pass_.next.target[d]) == seen) {
+      ok = true;
+      commit_pass(rise, true, s.cycle);
+    }
+    if (!ok) {
+      std::string expected = now.valid ? std::string(port_name(now.port)) + " command " + std::to_string(now.code)
+                                       : std::string("no command");
+      error(s.cycle, what + " issued, expected " + expected + " (target " + std::to_string(result_.target[d]) +
+                         ", vid " + std::to_string(q.vid) + (q.vid_known ? "" : "?") + ", ratio " +
+                         std::to_string(q.ratio) + (q.ratio_known ? "" : "?") + ")");
+    }
+  }
+
+  // Track the command as the DUT holds it
+  q.port_valid[port] = true;
+  q.port_code[port] = code;
+  q.command.active = true;
+  q.command.port = port;
+  q.command.code = code;
+  q.command.transferred = false;
+  q.command.since = rise;
+  q.ready = false;
+  if (port == kVoltage) {
+    q.nominal_low = true;
+    q.nominal_command = code;
+  }
+}
+
+void Model::compare_outputs(const PortSample& s) {
+  ++compares_;
+
+  // Throttle and stretch
+  for (int core = 0; core < kNumCores; ++core) {
+    const int expected = throttle_out_[core_domain(core)];
+    if (s.core_throttle[core] != expected) {
+      error(s.cycle, "core " + std::to_string(core) + " throttle " + std::to_string(s.core_throttle[core]) +
+                         ", expected " + std::to_string(expected) + " (domain " +
+                         std::to_string(core_domain(core)) + ")");
+      break;
+    }
+  }
+  for (int d = 0; d < kNumDomains; ++d) {
+    if (s.clk_stretch[d] != stretch_out_[d]) {
+      error(s.cycle, "domain " + std::to_string(d) + " stretch " + std::to_string(s.clk_stretch[d]) +
+                         ", expected " + std::to_string(stretch_out_[d]));
+      break;
+    }
+  }
+
+  // APB response
+  if (s.pready != pready_out_ || (pready_out_ && s.pslverr != pslverr_out_)) {
+    error(s.cycle, "pready " + std::to_string(s.pready) + " pslverr " + std::to_string(s.pslverr) +
+                       ", expected pready " + std::to_string(pready_out_) + " pslverr " +
+                       std::to_string(pslverr_out_) + " (address " + hex(apb_address_) + ")");
+  } else if (!pready_out_ && s.pslverr) {
+    error(s.cycle, "pslverr high while pready is low");
+  }
+  const ReadPrediction& r = prdata_out_;
+  const uint32_t seen = s.prdata & r.mask;
+  if (seen != (r.value & r.mask)) {
+    if (r.has_alternative && seen == (r.alternative & r.mask)) {
+      if (r.alternative_is_pass && pass_.pending) commit_pass(edge_ - 1, false, s.cycle);
+    } else {
+      error(s.cycle, "prdata " + hex(s.prdata) + ", expected " + hex(r.value) + " under mask " + hex(r.mask) +
+                         (r.has_alternative ? " or " + hex(r.alternative) : std::string()) + " (address " +
+                         hex(apb_address_) + ")");
+    }
+  }
+
+  // Interrupt
+  if (s.irq != irq_out_) {
+    const bool period_unsure = pass_.pending && !pass_.visible && (irq_enable_ & kIrqPeriod);
+    if (period_unsure && s.irq && !irq_out_) {
+      commit_pass(edge_ - 1, true, s.cycle);
+    } else {
+      error(s.cycle, "irq " + std::to_string(s.irq) + ", expected " + std::to_string(irq_out_) + " (status " +
+                         hex(irq_status_) + " enable " + hex(irq_enable_) + ")");
+    }
+  }
+}
+
+void Model::step(const PortSample& s) {
+  irq_events_ = 0;
+  esc_events_ = 0;
+  miss_events_ = stuck_events_ = 0;
+  fault_new_ = 0;
+  stray_events_ = 0;
+
+  // APB response from the state before the edge
+  step_apb(s);
+
+  // Pipeline and domain levels use the state before the edge
+  step_domains();
+  step_sites(s);
+
+  // Capture the preparation register
+  for (int site = 0; site < kNumSites; ++site) {
+    prepared_[site].config = site_config_[site];
+    prepared_[site].nominal = nominal_vid(site_config_[site].home);
+  }
+
+  step_dvfs(s);
+
+  // Start a pass in the cycle after the strobe
+  if (timestamp_ != 0 && timestamp_ % kPeriod == 0) start_pass(s);
+
+  // Apply the shadowed groups at the strobe edge
+  if (timestamp_ % kPeriod == kPeriod - 1) {
+    if (loop_pending_) {
+      budget_active_ = budget_shadow_;
+      quantum_active_ = quantum_shadow_;
+      min_active_ = min_shadow_;
+      weight_active_ = weight_shadow_;
+      loop_pending_ = false;
+    }
+    if (vf_pending_) {
+      vf_active_ = vf_shadow_;
+      vf_pending_ = false;
+    }
+  }
+
+  if (write_now_) apply_write(apb_address_, apb_data_);
+  write_now_ = false;
+
+  // Hardware sets win over clears
+  miss_status_ |= miss_events_;
+  stuck_status_ |= stuck_events_;
+  esc_status_ |= esc_events_;
+  irq_status_ |= irq_events_;
+
+  // Known codes clear once a disabled sequencer has nothing outstanding
+  if (!dvfs_enable_) {
+    for (int d = 0; d < kNumDomains; ++d) {
+      Sequencer& q = dvfs_[d];
+      if (!q.command.active) {
+        q.vid_known = q.ratio_known = false;
+        q.nominal_low = false;
+      }
+    }
+  }
+
+  // Timebase and synchronizer
+  thermal_[2] = thermal_[1];
+  thermal_[1] = thermal_[0];
+  thermal_[0] = s.therm_trip;
+  ++timestamp_;
+
+  irq_out_ = (irq_status_ & irq_enable_) != 0;
+  step_readiness();
+}
+
+// Domain levels, then the throttle register, from the site levels before the edge
+void Model::step_domains() {
+  for (int d = 0; d < kNumDomains; ++d) {
+    throttle_out_[d] = domains_[d].level;
+    stretch_out_[d] = domains_[d].level >= 2;
+  }
+
+  for (int d = 0; d < kNumDomains; ++d) {
+    int input = 0;
+    for (int site = 0; site < kNumSites; ++site)
+      if ((site_mask_[site] >> d) & 1) input = std::max(input, sites_[site].level);
+
+    Domain& m = domains_[d];
+    const int floor = m.escalated ? m.base : m.level;
+    if (input > m.level) {
+      m.level = input;
+      m.escalated = false;
+      m.persist = 0;
+      m.hold = 0;
+    } else if (m.level > 0 && input >= floor) {
+      m.hold = 0;
+      if (m.level < 3 && esc_time_ != 0) {
+        m.persist = std::min<uint32_t>(m.persist + 1, 0xFFFF);
+        if (m.persist >= esc_time_) {
+          if (!m.escalated) {
+            m.escalated = true;
+            m.base = m.level;
+          }
+          m.level += 1;
+          m.persist = 0;
+          if (m.level == 3) {
+            esc_events_ |= 1u << d;
+            irq_events_ |= kIrqDroopEscalate;
+          }
+        }
+      } else {
+        m.persist = 0;
+      }
+    } else if (m.level > 0) {
+      m.persist = 0;
+      m.hold = std::min<uint32_t>(m.hold + 1, 0xFFFF);
+      if (m.hold >= std::max<uint32_t>(hold_time_, 1)) {
+        m.level -= 1;
+        m.hold = 0;
+        if (m.level <= m.base) m.escalated = false;
+      }
+    } else {
+      m.escalated = false;
+      m.base = 0;
+      m.persist = 0;
+      m.hold = 0;
+    }
+  }
+}
+
+// Sensor front ends: level stage, calibration stage, input register
+void Model::step_sites(const PortSample& s) {
+  for (int site = 0; site < kNumSites; ++site) {
+    Site& t = sites_[site];
+    const Prepared& p = prepared_[site];
+    const uint32_t bit = 1u << site;
+
+    // Fault counts and comparators
+    if (!p.config.enable) {
+      t.miss = t.same = t.good = 0;
+      t.fault = false;
+      t.flag[0] = t.flag[1] = false;
+      t.level = 0;
+      if (t.cal_valid) t.last_cal_unsure = true;
+    } else {
+      const bool valid = t.cal_valid;
+      if (valid) {
+        t.miss = 0;
+        t.same = t.cal_code == t.last_code ? saturate_count(t.same) : 0;
+        t.last_code = t.cal_code;
+        t.last_cal = static_cast<uint16_t>(std::clamp<int64_t>(t.cal, 0, 4095));
+        t.last_cal_unsure = false;
+      } else {
+        t.miss = saturate_count(t.miss);
+      }
+      const bool missing = miss_limit_ != 0 && t.miss >= miss_limit_;
+      const bool stuck = stuck_limit_ != 0 && t.same >= stuck_limit_;
+      const bool was_fault = t.fault;
+      if (missing || stuck) {
+        t.fault = true;
+        t.good = 0;
+      } else if (t.fault) {
+        if (valid) {
+          t.good += 1;
+          if (t.good >= std::max<uint32_t>(good_limit_, 1)) {
+            t.fault = false;
+            t.good = 0;
+          }
+        } else {
+          t.good = 0;
+        }
+      }
+      if (missing) miss_events_ |= bit;
+      if (stuck) stuck_events_ |= bit;
+      if (t.fault && !was_fault) irq_events_ |= kIrqSenseFault;
+
+      if (t.fault) {
+        t.flag[0] = t.flag[1] = false;
+      } else if (valid) {
+        const int32_t reference = 16 * static_cast<int32_t>(p.nominal);
+        for (int k = 0; k < 2; ++k) {
+          const int64_t trip = std::max<int32_t>(0, reference - p.config.thresh[k]);
+          const int64_t release = trip + p.config.hyst[k];
+          if (!t.flag[k] && t.cal < trip) t.flag[k] = true;
+          else if (t.flag[k] && t.cal >= release) t.flag[k] = false;
+        }
+      }
+      t.level = t.flag[1] ? 2 : (t.flag[0] ? 1 : 0);
+    }
+
+    // Calibration
+    const int64_t gain = p.config.gain;
+    const int64_t full = static_cast<int64_t>(t.in_code) * gain + 2048 - static_cast<int64_t>(p.config.offset) * gain;
+    t.cal = floor_div_4096(full);
+    t.cal_code = t.in_code;
+    t.cal_valid = t.in_valid;
+
+    // Input register
+    t.in_code = s.sense_code[site] & 0x3FF;
+    t.in_valid = s.sense_valid[site];
+  }
+}
+
+// Regulator and clock-generator transfers, responses and timeouts
+void Model::step_dvfs(const PortSample& s) {
+  for (int d = 0; d < kNumDomains; ++d) {
+    Sequencer& q = dvfs_[d];
+    const bool ready[2] = {s.vr_cmd_ready[d], s.cg_cmd_ready[d]};
+    const bool response[2] = {s.vr_rsp_valid[d], s.cg_rsp_valid[d]};
+    const uint8_t response_code[2] = {s.vr_rsp_vid[d], s.cg_rsp_ratio[d]};
+    const bool response_error[2] = {s.vr_rsp_error[d], s.cg_rsp_error[d]};
+    bool completed = false;
+
+    // Responses, each by the rule of its own port
+    for (int port = 0; port < 2; ++port) {
+      if (!response[port]) continue;
+      Command& c = q.command;
+      if (q.owed[port] > 0) {
+        q.owed[port] -= 1;
+        ++stray_events_;
+      } else if (c.active && c.port == port && c.transferred) {
+        if (response_error[port]) {
+          fail(d, kCauseError[port]);
+          completed = true;
+        } else if (response_code[port] == c.code) {
+          c.active = false;
+          completed = true;
+          if (port == kVoltage) {
+            q.vid = c.code;
+            q.vid_known = true;
+            q.nominal_low = false;
+          } else {
+            q.ratio = c.code;
+            q.ratio_known = true;
+          }
+        } else {
+          ++stray_events_;
+        }
+      } else {
+        ++stray_events_;
+      }
+    }
+
+    // Transfers
+    bool transferred_now[2] = {false, false};
+    for (int port = 0; port < 2; ++port) {
+      if (!(q.port_valid[port] && ready[port])) continue;
+      q.port_valid[port] = false;
+      transferred_now[port] = true;
+      if (q.abandoned[port]) {
+        q.abandoned[port] = false;
+        q.owed[port] += 1;
+      } else if (q.command.active && q.command.port == port && !q.command.transferred) {
+        q.command.transferred = true;
+        q.command.since = edge_;
+      }
+    }
+
+    // Timeouts
+    Command& c = q.command;
+    if (c.active && !completed) {
+      if (!c.transferred && accept_timeout_ != 0 && !transferred_now[c.port] &&
+          edge_ - c.since >= accept_timeout_) {
+        const int port = c.port;
+        fail(d, kCauseAccept[port]);
+        q.abandoned[port] = true;
+      } else if (c.transferred && !transferred_now[c.port] && response_timeout_ != 0 &&
+                 edge_ - c.since >= response_timeout_) {
+        const int port = c.port;
+        fail(d, kCauseResponse[port]);
+        q.owed[port] += 1;
+      }
+    }
+  }
+
+  stray_sum_ = std::min<uint32_t>(stray_sum_ + stray_events_, kCountMax);
+  stray_any_ = std::min<uint32_t>(stray_any_ + (stray_events_ ? 1 : 0), kCountMax);
+}
+
+void Model::fail(int d, uint8_t cause) {
+  Sequencer& q = dvfs_[d];
+  q.command.active = false;
+  q.fault = true;
+  q.cause = cause;
+  q.cause_unsure = false;
+  fault_new_ |= 1u << d;
+  irq_events_ |= kIrqDvfsFault;
+}
+
+bool Model::running(int d) const {
+  return dvfs_enable_ && !vf_pending_ && !domain_empty(d) && !dvfs_[d].fault;
+}
+
+Model::Decision Model::decide(int d, uint8_t target) const {
+  const Sequencer& q = dvfs_[d];
+  const uint8_t tv = vf_active_[target & 7].vid;
+  const uint8_t tr = vf_active_[target & 7].ratio;
+  Decision out;
+  out.valid = true;
+  if (!q.ratio_known) {
+    out.port = kFrequency;
+    out.code = vf_active_[0].ratio;
+  } else if (!q.vid_known) {
+    out.port = kVoltage;
+    out.code = tv;
+  } else if (tr > q.ratio) {
+    out.port = q.vid >= tv ? kFrequency : kVoltage;
+    out.code = q.vid >= tv ? tr : tv;
+  } else if (tr < q.ratio) {
+    out.port = kFrequency;
+    out.code = tr;
+  } else if (q.vid != tv) {
+    out.port = kVoltage;
+    out.code = tv;
+  } else {
+    out.valid = false;
+  }
+  return out;
+}
+
+// When a command becomes due, note the edge for the issue bound
+void Model::step_readiness() {
+  for (int d = 0; d < kNumDomains; ++d) {
+    Sequencer& q = dvfs_[d];
+    Decision next;
+    bool ready = running(d) && !q.command.active && !q.port_valid[0] && !q.port_valid[1] && q.owed[0] == 0 &&
+                 q.owed[1] == 0;
+    if (ready) {
+      next = decide(d, result_.target[d]);
+      ready = next.valid;
+    }
+    if (ready && (!q.ready || !(next == q.ready_decision))) {
+      q.ready_since = edge_;
+      q.overdue_reported = false;
+    }
+    q.ready = ready;
+    q.ready_decision = next;
+  }
+}
+
+void Model::start_pass(const PortSample& s) {
+  AllocInput in;
+  in.budget = budget_active_;
+  in.quantum = quantum_active_;
+  in.min = min_active_;
+  in.weight = weight_active_;
+  for (int level = 0; level < 8; ++level) in.power[level] = vf_active_[level].power;
+  in.req_level.resize(kNumCores);
+  in.boost_req.resize(kNumCores);
+  for (int core = 0; core < kNumCores; ++core) {
+    in.req_level[core] = s.core_req_level[core] & 7;
+    in.boost_req[core] = s.core_boost_req[core];
+  }
+  in.pass_index = passes_;
+  in.num_cores = kNumCores;
+
+  const AllocResult out = alloc_ref(in);
+  Results& next = pass_.next;
+  next.grant = out.grant;
+  next.boost_ack = out.boost_ack;
+  next.target = out.target;
+  next.req = out.req;
+  next.grant_sum = out.grant_sum;
+  next.budget = budget_active_;
+  next.scaled = out.scaled;
+
+  if (pass_.pending) error(s.cycle, "previous pass still pending at the next pass");
+  pass_.pending = true;
+  pass_.strobe_edge = edge_ - 1;
+  pass_.visible = false;
+  for (int core = 0; core < kNumCores; ++core)
+    if (next.grant[core] != result_.grant[core] || next.boost_ack[core] != result_.boost_ack[core])
+      pass_.visible = true;
+}
+
+bool Model::sequencers_active() const {
+  if (dvfs_enable_) return true;
+  for (const Sequencer& q : dvfs_)
+    if (q.command.active) return true;
+  return false;
+}
+
+bool Model::vf_table_legal() const {
+  for (int level = 0; level + 1 < 8; ++level) {
+    if (vf_shadow_[level].vid > vf_shadow_[level + 1].vid) return false;
+    if (vf_shadow_[level].ratio > vf_shadow_[level + 1].ratio) return false;
+  }
+  return true;
+}
+
+// APB slave: write response at setup, read data after one wait state
+void Model::step_apb(const PortSample& s) {
+  const bool setup = s.psel && !s.penable;
+  const bool access = s.psel && s.penable;
+  const uint16_t address = s.paddr & 0xFFFC;
+
+  bool next_ready = false;
+  bool next_error = false;
+  ReadPrediction next_data;
+  next_data.mapped = true;
+  next_data.value = 0;
+
+  if (setup) {
+    apb_address_ = address;
+    apb_data_ = s.pwdata;
+    if (s.pwrite) {
+      apb_error_ = write_error(address, s.pwdata, s.pstrb);
+      apb_ = Apb::kWriteAccess;
+      next_ready = true;
+      next_error = apb_error_;
+    } else {
+      apb_ = Apb::kReadWait;
+    }
+  } else if (access && apb_ == Apb::kWriteAccess) {
+    write_now_ = !apb_error_;
+    apb_ = Apb::kIdle;
+  } else if (access && apb_ == Apb::kReadWait) {
+    const ReadPrediction r = predict_read(apb_address_);
+    next_ready = true;
+    next_error = !r.mapped;
+    if (r.mapped) next_data = r;
+    if (r.mapped && apb_address_ == 0x0018) timestamp_high_ = static_cast<uint32_t>(timestamp_ >> 32);
+    apb_ = Apb::kReadDone;
+  } else {
+    apb_ = Apb::kIdle;
+  }
+
+  pready_out_ = next_ready;
+  pslverr_out_ = next_error;
+  prdata_out_ = next_data;
+}
+
+bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const {
+  bool mapped = false;
+  uint32_t mask = 0;
+  read_value(address, result_, &mapped, &mask);
+  if (!mapped) return true;
+  if (strobes != 0xF) return true;
+
+  const int region = address >> 12;
+  const uint16_t offset = address & 0xFFF;
+  switch (region) {
+    case 0x0:
+      return !(offset == 0x008 || offset == 0x00C || offset == 0x010);
+    case 0x1:
+      if (offset >= 0x800) return offset == 0x818;
+      return (offset & 0x1F) == 0x010;
+    case 0x2:
+      return offset == 0x108;
+    case 0x8:
+      return offset == 0x008 || offset == 0x00C || offset == 0x010 || offset >= 0x300;
+    case 0x9:
+      if (offset == 0x004 || (offset >= 0x020 && offset < 0x040)) return true;
+      if (offset >= 0x100 || offset == 0x01C) {
+        if (sequencers_active()) return true;
+        if (offset == 0x01C && (data & 1) && !vf_table_legal()) return true;
+      }
+      return false;
+    default:
+      return true;
+  }
+}
+
+void Model::apply_write(uint16_t address, uint32_t data) {
+  const int region = address >> 12;
+  const uint16_t offset = address & 0xFFF;
+  switch (region) {
+    case 0x0:
+      if (offset == 0x008) irq_status_ &= ~(data & 0xF);
+      if (offset == 0x00C) irq_enable_ = data & 0xF;
+      if (offset == 0x010 && (data & 2)) loop_pending_ = true;
+      break;
+    case 0x1:
+      if (offset < 0x800) {
+        SiteConfig& c = site_config_[offset / 32];
+        switch (offset & 0x1F) {
+          case 0x00:
+            c.enable = data & 1;
+            c.home = (data >> 4) & 7;
+            break;
+          case 0x04:
+            c.offset = static_cast<int16_t>((data & 0x7FF) << 5) >> 5;
+            c.gain = (data >> 16) & 0x3FFF;
+            break;
+          case 0x08:
+            c.thresh[0] = data & 0xFFF;
+            c.thresh[1] = (data >> 16) & 0xFFF;
+            break;
+          case 0x0C:
+            c.hyst[0] = data & 0xFFF;
+            c.hyst[1] = (data >> 16) & 0xFFF;
+            break;
+        }
+      } else if (offset == 0x800) {
+        miss_limit_ = data & 0xFFFF;
+      } else if (offset == 0x804) {
+        stuck_limit_ = data & 0xFFFF;
+      } else if (offset == 0x808) {
+        good_limit_ = data & 0xFFFF;
+      } else if (offset == 0x810) {
+        miss_status_ &= ~data;
+      } else if (offset == 0x814) {
+        stuck_status_ &= ~data;
+      }
+      break;
+    case 0x2:
+      if (offset < 0x100) site_mask_[offset / 4] = data & 0xFF;
+      if (offset == 0x100) esc_time_ = data & 0xFFFF;
+      if (offset == 0x104) hold_time_ = data & 0xFFFF;
+      if (offset == 0x10C) esc_status_ &= ~(data & 0xFF);
+      break;
+    case 0x8:
+      if (offset == 0x000) budget_shadow_ = data & 0x3FFFFF;
+      if (offset == 0x004) quantum_shadow_ = data & 0xFFFF;
+      if (offset >= 0x100 && offset < 0x200) min_shadow_[(offset - 0x100) / 4] = data & 0xFFFF;
+      if (offset >= 0x200 && offset < 0x300) weight_shadow_[(offset - 0x200) / 4] = data & 0xFF;
+      break;
+    case 0x9:
+      if (offset == 0x000) dvfs_enable_ = data & 1;
+      if (offset == 0x008) {
+        for (int d = 0; d < kNumDomains; ++d) {
+          Sequencer& q = dvfs_[d];
+          if (!((data >> d) & 1) || !q.fault || ((fault_new_ >> d) & 1)) continue;
+          q.fault = false;
+          q.vid_known = q.ratio_known = false;
+          q.nominal_low = false;
+          q.cause_unsure = true;
+        }
+      }
+      if (offset == 0x00C) {
+        stray_sum_ = stray_events_;
+        stray_any_ = stray_events_ ? 1 : 0;
+      }
+      if (offset == 0x010) accept_timeout_ = data & 0xFFFFFF;
+      if (offset == 0x014) response_timeout_ = data & 0xFFFFFF;
+      if (offset == 0x018) boot_vid_ = data & 0xFF;
+      if (offset == 0x01C && (data & 1)) vf_pending_ = true;
+      if (offset >= 0x100) {
+        VfEntry& e = vf_shadow_[(offset - 0x100) / 8];
+        if ((offset & 4) == 0) {
+          e.vid = data & 0xFF;
+          e.ratio = (data >> 8) & 0x3F;
+        } else {
+          e.power = data & 0xFFFF;
+          e.energy_scale = (data >> 16) & 0xFFFF;
+        }
+      }
+      break;
+  }
+}
+
+bool Model::read_prediction(uint16_t address, uint32_t* value) const {
+  const ReadPrediction r = predict_read(address & 0xFFFC);
+  if (value) *value = r.value;
+  return r.mapped;
+}
+
+Model::ReadPrediction Model::predict_read(uint16_t address) const {
+  ReadPrediction r;
+  r.value = read_value(address, result_, &r.mapped, &r.mask);
+  if (!r.mapped) {
+    r.value = 0;
+    r.mask = 0xFFFFFFFFu;
+    return r;
+  }
+
+  // Results of a pass whose end the outputs do not show
+  if (pass_.pending && !pass_.visible) {
+    const int region = address >> 12;
+    const uint16_t offset = address & 0xFFF;
+    uint32_t alternative = r.value;
+    if (region == 0x0 && offset == 0x008) alternative = r.value | kIrqPeriod;
+    if (region == 0x8 || (region == 0x9 && offset >= 0x020 && offset < 0x040)) {
+      bool mapped = false;
+      uint32_t mask = 0;
+      alternative = read_value(address, pass_.next, &mapped, &mask);
+    }
+    if (alternative != r.value) {
+      r.has_alternative = true;
+      r.alternative = alternative;
+      r.alternative_is_pass = true;
+    }
+  }
+
+  // Stray counter: one per response, or one per cycle with any
+  if (address == 0x900C && stray_any_ != stray_sum_) {
+    r.has_alternative = true;
+    r.alternative = stray_any_;
+    r.alternative_is_pass = false;
+  }
+  return r;
+}
+
+uint32_t Model::read_value(uint16_t address, const Results& results, bool* mapped, uint32_t* mask) const {
+  const int region = address >> 12;
+  const uint16_t offset = address & 0xFFF;
+  *mapped = true;
+  *mask = 0xFFFFFFFFu;
+
+  switch (region) {
+    case 0x0:
+      switch (offset) {
+        case 0x000: return 0x574B5043u;
+        case 0x004: return kNumCores | (kNumSites << 8) | (kNumBins << 16);
+        case 0x008: return irq_status_;
+        case 0x00C: return irq_enable_;
+        case 0x010: return loop_pending_ ? 2u : 0u;
+        case 0x018: return static_cast<uint32_t>(timestamp_);
+        case 0x01C: return timestamp_high_;
+        case 0x020: return thermal_[2] ? 1u : 0u;
+      }
+      break;
+
+    case 0x1:
+      if (offset < 0x800) {
+        const int site = offset / 32;
+        if (site >= kNumSites) break;
+        const SiteConfig& c = site_config_[site];
+        const Site& t = sites_[site];
+        switch (offset & 0x1F) {
+          case 0x00: return (c.enable ? 1u : 0u) | (static_cast<uint32_t>(c.home) << 4);
+          case 0x04: return (static_cast<uint32_t>(c.offset) & 0x7FF) | (static_cast<uint32_t>(c.gain) << 16);
+          case 0x08: return c.thresh[0] | (static_cast<uint32_t>(c.thresh[1]) << 16);
+          case 0x0C: return c.hyst[0] | (static_cast<uint32_t>(c.hyst[1]) << 16);
+          case 0x10:
+            if (t.last_cal_unsure) *mask = ~0xFFF0u;
+            return static_cast<uint32_t>(t.level) | (t.fault ? 4u : 0u) | (static_cast<uint32_t>(t.last_cal) << 4);
+        }
+        break;
+      }
+      switch (offset) {
+        case 0x800: return miss_limit_;
+        case 0x804: return stuck_limit_;
+        case 0x808: return good_limit_;
+        case 0x810: return miss_status_;
+        case 0x814: return stuck_status_;
+        case 0x818: {
+          uint32_t live = 0;
+          for (int site = 0; site < kNumSites; ++site)
+            if (sites_[site].fault) live |= 1u << site;
+          return live;
+        }
+      }
+      break;
+
+    case 0x2:
+      if (offset < 0x100) {
+        if (offset / 4 < kNumSites) return site_mask_[offset / 4];
+        break;
+      }
+      switch (offset) {
+        case 0x100: return esc_time_;
+        case 0x104: return hold_time_;
+        case 0x108: {
+          uint32_t levels = 0;
+          for (int d = 0; d < kNumDomains; ++d) levels |= static_cast<uint32_t>(domains_[d].level) << (2 * d);
+          return levels;
+        }
+        case 0x10C: return esc_status_;
+      }
+      break;
+
+    case 0x8:
+      if (offset >= 0x100 && offset < 0x500) {
+        const int index = (offset & 0xFF) / 4;
+        switch (offset & 0xF00) {
+          case 0x100: if (index < kNumCores) return min_shadow_[index]; break;
+          case 0x200: if (index < kNumCores) return weight_shadow_[index]; break;
+          case 0x300: if (index < kNumCores) return results.grant[index]; break;
+          case 0x400:
+            if (index < kNumDomains)
+              return results.target[index] | (static_cast<uint32_t>(results.req[index]) << 4);
+            break;
+        }
+        break;
+      }
+      switch (offset) {
+        case 0x000: return budget_shadow_;
+        case 0x004: return quantum_shadow_;
+        case 0x008:
+          *mask = 0x1;
+          return results.scaled ? 1u : 0u;
+        case 0x00C: return results.grant_sum;
+        case 0x010: return results.budget;
+      }
+      break;
+
+    case 0x9:
+      if (offset >= 0x020 && offset < 0x040) {
+        const int d = (offset - 0x020) / 4;
+        const Sequencer& q = dvfs_[d];
+        uint32_t care = 0xFFFFFFFFu;
+        if (!q.vid_known) care &= ~0xFFu;
+        if (!q.ratio_known) care &= ~0x3F00u;
+        if (q.cause_unsure) care &= ~(7u << 19);
+        *mask = care;
+        return q.vid | (static_cast<uint32_t>(q.ratio) << 8) | (q.vid_known ? 1u << 16 : 0) |
+               (q.ratio_known ? 1u << 17 : 0) | (q.fault ? 1u << 18 : 0) |
+               (static_cast<uint32_t>(q.cause) << 19) | (q.command.active ? 1u << 22 : 0) |
+               (static_cast<uint32_t>(results.target[d] & 7) << 24);
+      }
+      if (offset >= 0x100 && offset < 0x140) {
+        const VfEntry& e = vf_shadow_[(offset - 0x100) / 8];
+        if ((offset & 4) == 0) return e.vid | (static_cast<uint32_t>(e.ratio) << 8);
+        return e.power | (static_cast<uint32_t>(e.energy_scale) << 16);
+      }
+      switch (offset) {
+        case 0x000: return dvfs_enable_ ? 1u : 0u;
+        case 0x004: {
+          uint32_t status = 0;
+          for (int d = 0; d < kNumDomains; ++d)
+            if (dvfs_[d].command.active) status |= 1u << d;
+          if (sequencers_active()) status |= 1u << 8;
+          if (vf_pending_) status |= 1u << 9;
+          return status;
+        }
+        case 0x008: {
+          uint32_t faults = 0;
+          for (int d = 0; d < kNumDomains; ++d)
+            if (dvfs_[d].fault) faults |= 1u << d;
+          return faults;
+        }
+        case 0x00C: return stray_sum_;
+        case 0x010: return accept_timeout_;
+        case 0x014: return response_timeout_;
+        case 0x018: return boot_vid_;
+        case 0x01C: return vf_pending_ ? 1u : 0u;
+      }
+      break;
+  }
+
+  *mapped = false;
+  return 0;
+}
+
+}  // namespace wk
