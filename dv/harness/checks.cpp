@@ -1,0 +1,136 @@
+// Every-cycle invariants checked by the harness
+#include "checks.h"
+
+#include <algorithm>
+#include <cstdio>
+
+namespace wk {
+
+void Checks::fail(const PortSample& s, const std::string& text) {
+  ++violations;
+  if (messages.size() < 20) {
+    char head[48];
+    std::snprintf(head, sizeof head, "cycle %llu: ", static_cast<unsigned long long>(s.cycle));
+    messages.push_back(head + text);
+  }
+}
+
+void Checks::note_table(const VfTable& next, const Plants& plants) {
+  table = next;
+  for (int d = 0; d < kNumDomains; ++d) {
+    excused_[d] = !vf_supports(next, plants.vr[d].value, plants.cg[d].value);
+    prev_vid_[d] = plants.vr[d].value;
+  }
+}
+
+void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirror) {
+  char text[240];
+
+  // Physical ratio within what the physical voltage supports
+  if (check_vf && table) {
+    for (int d = 0; d < kNumDomains; ++d) {
+      const int vid = plants.vr[d].value;
+      const int ratio = plants.cg[d].value;
+      max_ratio[d] = std::max(max_ratio[d], ratio);
+      const bool supported = vf_supports(*table, vid, ratio);
+      if (supported) {
+        excused_[d] = false;
+      } else if (!excused_[d]) {
+        std::snprintf(text, sizeof text,
+                      "domain %d runs ratio %d on VID %d, which the VF table does not support", d,
+                      ratio, vid);
+        fail(s, text);
+      } else if (vid < prev_vid_[d]) {
+        std::snprintf(text, sizeof text,
+                      "domain %d voltage lowered to VID %d before its frequency was brought into "
+                      "the new table",
+                      d, vid);
+        fail(s, text);
+      }
+      prev_vid_[d] = vid;
+    }
+  }
+
+  // Grants within the budget of the pass that produced them
+  if (check_grants) {
+    if (!s.rst_n) {
+      budget_now_ = budget_before_ = 0;
+      since_strobe_ = -1;
+    }
+    uint64_t sum = 0;
+    for (int c = 0; c < kNumCores; ++c) sum += s.core_grant[c];
+    const bool window = since_strobe_ >= 0 && since_strobe_ <= 1001;
+    const uint32_t limit = window ? std::max(budget_now_, budget_before_) : budget_now_;
+    if (sum > limit) {
+      std::snprintf(text, sizeof text, "grants sum to %llu, above the budget in force %u",
+                    static_cast<unsigned long long>(sum), limit);
+      fail(s, text);
+    }
+    if (have_prev_ && prev_.rst_n && s.rst_n && !window && s.core_grant != prev_.core_grant) {
+      fail(s, "grants changed more than 1,000 cycles after the period strobe");
+    }
+    if (since_strobe_ >= 0) ++since_strobe_;
+    if (mirror.strobe) {
+      budget_before_ = budget_now_;
+      budget_now_ = mirror.budget_active;
+      since_strobe_ = 0;
+    }
+  }
+
+  // Outputs after a reset edge
+  if (check_reset_outputs && have_prev_ && !prev_.rst_n) {
+    bool quiet = !s.pready && !s.pslverr && !s.irq;
+    for (int d = 0; d < kNumDomains; ++d) {
+      quiet = quiet && !s.vr_cmd_valid[d] && !s.cg_cmd_valid[d] && !s.clk_stretch[d];
+    }
+    for (int c = 0; c < kNumCores; ++c) {
+      quiet = quiet && !s.core_throttle[c] && !s.core_boost_ack[c] && !s.core_grant[c];
+    }
+    if (!quiet) fail(s, "an output that must be low after a reset edge is high");
+  }
+
+  // Command handshakes
+  if (check_handshake) {
+    for (int d = 0; d < kNumDomains; ++d) {
+      if (s.vr_cmd_valid[d] && s.cg_cmd_valid[d]) {
+        std::snprintf(text, sizeof text, "domain %d has regulator and clock commands valid at once",
+                      d);
+        fail(s, text);
+      }
+      if (check_empty_domains && cores_in_domain(d) == 0 && s.rst_n &&
+          (s.vr_cmd_valid[d] || s.cg_cmd_valid[d])) {
+        std::snprintf(text, sizeof text, "empty domain %d issues a command", d);
+        fail(s, text);
+      }
+      if (!have_prev_ || !prev_.rst_n) continue;
+      if (prev_.vr_cmd_valid[d] && !prev_.vr_cmd_ready[d] &&
+          (!s.vr_cmd_valid[d] || s.vr_cmd_vid[d] != prev_.vr_cmd_vid[d])) {
+        std::snprintf(text, sizeof text,
+                      "domain %d regulator command changed before ready (valid %d, VID %d to %d)", d,
+                      static_cast<int>(s.vr_cmd_valid[d]), prev_.vr_cmd_vid[d], s.vr_cmd_vid[d]);
+        fail(s, text);
+      }
+      if (prev_.cg_cmd_valid[d] && !prev_.cg_cmd_ready[d] &&
+          (!s.cg_cmd_valid[d] || s.cg_cmd_ratio[d] != prev_.cg_cmd_ratio[d])) {
+        std::snprintf(text, sizeof text,
+                      "domain %d clock command changed before ready (valid %d, ratio %d to %d)", d,
+                      static_cast<int>(s.cg_cmd_valid[d]), prev_.cg_cmd_ratio[d],
+                      s.cg_cmd_ratio[d]);
+        fail(s, text);
+      }
+    }
+  }
+
+  // APB outputs
+  if (check_apb && s.rst_n) {
+    if (s.pslverr && !s.pready) fail(s, "PSLVERR high while PREADY is low");
+    if ((!s.pready || s.pslverr) && s.prdata != 0) {
+      fail(s, "PRDATA is not 0 while PREADY is low or PSLVERR is high");
+    }
+  }
+
+  prev_ = s;
+  have_prev_ = true;
+}
+
+}  // namespace wk

@@ -1,0 +1,149 @@
+// Verilated top wrapper
+#pragma once
+
+#include <cstdint>
+#include <memory>
+
+#include "Vwk_pcu.h"
+#include "ports.h"
+#include "verilated.h"
+
+namespace wk {
+
+namespace bits {
+
+inline uint64_t mask(int width) {
+  return width >= 64 ? ~0ull : ((1ull << width) - 1);
+}
+
+template <typename T>
+inline uint64_t get(const T& port, int lsb, int width) {
+  return (static_cast<uint64_t>(port) >> lsb) & mask(width);
+}
+
+template <std::size_t N>
+inline uint64_t get(const VlWide<N>& port, int lsb, int width) {
+  uint64_t value = 0;
+  for (int bit = 0; bit < width; ++bit) {
+    const int index = lsb + bit;
+    if ((port[index / 32] >> (index % 32)) & 1u) value |= 1ull << bit;
+  }
+  return value;
+}
+
+template <typename T>
+inline void put(T& port, int lsb, int width, uint64_t value) {
+  const uint64_t field = mask(width) << lsb;
+  uint64_t word = static_cast<uint64_t>(port);
+  word = (word & ~field) | ((value << lsb) & field);
+  port = static_cast<T>(word);
+}
+
+template <std::size_t N>
+inline void put(VlWide<N>& port, int lsb, int width, uint64_t value) {
+  for (int bit = 0; bit < width; ++bit) {
+    const int index = lsb + bit;
+    const uint32_t one = 1u << (index % 32);
+    if ((value >> bit) & 1u) {
+      port[index / 32] |= one;
+    } else {
+      port[index / 32] &= ~one;
+    }
+  }
+}
+
+}  // namespace bits
+
+// Drives a PortSample's inputs into the model and reads its outputs back
+class Dut {
+ public:
+  explicit Dut(uint64_t seed) {
+    context_ = std::make_unique<VerilatedContext>();
+    context_->randReset(2);
+    context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+    top_ = std::make_unique<Vwk_pcu>(context_.get(), "wk_pcu");
+    top_->i_clk = 0;
+    top_->i_rst_n = 0;
+    top_->eval();
+  }
+
+  ~Dut() { top_->final(); }
+
+  Vwk_pcu& top() { return *top_; }
+
+  void apply(const PortSample& s) {
+    Vwk_pcu& t = *top_;
+    t.i_rst_n = s.rst_n;
+    for (int i = 0; i < kNumSites; ++i) {
+      bits::put(t.i_sense_code, 10 * i, 10, s.sense_code[i]);
+      bits::put(t.i_sense_valid, i, 1, s.sense_valid[i]);
+    }
+    for (int i = 0; i < kNumCores; ++i) {
+      bits::put(t.i_core_events, 8 * i, 8, s.core_events[i]);
+      bits::put(t.i_core_req_level, 3 * i, 3, s.core_req_level[i]);
+      bits::put(t.i_core_boost_req, i, 1, s.core_boost_req[i]);
+    }
+    for (int d = 0; d < kNumDomains; ++d) {
+      bits::put(t.i_domain_temp, 10 * d, 10, s.domain_temp[d]);
+      bits::put(t.i_vr_cmd_ready, d, 1, s.vr_cmd_ready[d]);
+      bits::put(t.i_vr_rsp_valid, d, 1, s.vr_rsp_valid[d]);
+      bits::put(t.i_vr_rsp_vid, 8 * d, 8, s.vr_rsp_vid[d]);
+      bits::put(t.i_vr_rsp_error, d, 1, s.vr_rsp_error[d]);
+      bits::put(t.i_cg_cmd_ready, d, 1, s.cg_cmd_ready[d]);
+      bits::put(t.i_cg_rsp_valid, d, 1, s.cg_rsp_valid[d]);
+      bits::put(t.i_cg_rsp_ratio, 6 * d, 6, s.cg_rsp_ratio[d]);
+      bits::put(t.i_cg_rsp_error, d, 1, s.cg_rsp_error[d]);
+    }
+    t.i_therm_trip = s.therm_trip;
+    t.i_psel = s.psel;
+    t.i_penable = s.penable;
+    t.i_pwrite = s.pwrite;
+    t.i_paddr = s.paddr;
+    t.i_pwdata = s.pwdata;
+    t.i_pstrb = s.pstrb;
+    t.i_pprot = 0;
+  }
+
+  void read(PortSample& s) const {
+    const Vwk_pcu& t = *top_;
+    for (int i = 0; i < kNumCores; ++i) {
+      s.core_boost_ack[i] = bits::get(t.o_core_boost_ack, i, 1);
+      s.core_throttle[i] = static_cast<uint8_t>(bits::get(t.o_core_throttle, 2 * i, 2));
+      s.core_grant[i] = static_cast<uint16_t>(bits::get(t.o_core_grant, 16 * i, 16));
+    }
+    for (int d = 0; d < kNumDomains; ++d) {
+      s.clk_stretch[d] = bits::get(t.o_clk_stretch, d, 1);
+      s.vr_cmd_valid[d] = bits::get(t.o_vr_cmd_valid, d, 1);
+      s.vr_cmd_vid[d] = static_cast<uint8_t>(bits::get(t.o_vr_cmd_vid, 8 * d, 8));
+      s.cg_cmd_valid[d] = bits::get(t.o_cg_cmd_valid, d, 1);
+      s.cg_cmd_ratio[d] = static_cast<uint8_t>(bits::get(t.o_cg_cmd_ratio, 6 * d, 6));
+    }
+    s.prdata = t.o_prdata;
+    s.pready = t.o_pready;
+    s.pslverr = t.o_pslverr;
+    s.irq = t.o_irq;
+  }
+
+  // Evaluate with the clock low, then raise it
+  void settle() {
+    top_->i_clk = 0;
+    top_->eval();
+  }
+
+  void rise() {
+    context_->timeInc(1);
+    top_->i_clk = 1;
+    top_->eval();
+    context_->timeInc(1);
+    top_->i_clk = 0;
+    top_->eval();
+  }
+
+  bool finished() const { return context_->gotFinish(); }
+
+ private:
+  std::unique_ptr<VerilatedContext> context_;
+  std::unique_ptr<Vwk_pcu> top_;
+};
+
+}  // namespace wk

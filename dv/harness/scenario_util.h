@@ -1,0 +1,127 @@
+// Helpers shared by scenarios
+#pragma once
+
+#include <algorithm>
+#include <cstdint>
+#include <vector>
+
+#include "harness.h"
+
+namespace wk {
+
+// A monotonic table that spans the sensor range
+inline VfTable standard_table() {
+  VfTable table;
+  for (int l = 0; l < kNumLevels; ++l) {
+    table[l].vid = static_cast<uint8_t>(120 + 12 * l);
+    table[l].ratio = static_cast<uint8_t>(10 + 5 * l);
+    table[l].power = static_cast<uint16_t>(200 + 100 * l);
+    table[l].scale = static_cast<uint16_t>(0x100 + l);
+  }
+  return table;
+}
+
+inline uint32_t vf_level_word(const VfPoint& p) {
+  return WK_PCU_FIELD_PUT(p.vid, WK_PCU_VF_LEVEL_VID_MASK, WK_PCU_VF_LEVEL_VID_SHIFT) |
+         WK_PCU_FIELD_PUT(p.ratio, WK_PCU_VF_LEVEL_RATIO_MASK, WK_PCU_VF_LEVEL_RATIO_SHIFT);
+}
+
+inline uint32_t vf_power_word(const VfPoint& p) {
+  return WK_PCU_FIELD_PUT(p.power, WK_PCU_VF_POWER_POWER_MASK, WK_PCU_VF_POWER_POWER_SHIFT) |
+         WK_PCU_FIELD_PUT(p.scale, WK_PCU_VF_POWER_SCALE_MASK, WK_PCU_VF_POWER_SCALE_SHIFT);
+}
+
+// Write the table and commit it; it applies at the next strobe
+inline void program_vf(Context& ctx, const VfTable& table, bool commit = true) {
+  for (int l = 0; l < kNumLevels; ++l) {
+    ctx.write_ok(WK_PCU_VF_LEVEL(l), vf_level_word(table[l]));
+    ctx.write_ok(WK_PCU_VF_POWER(l), vf_power_word(table[l]));
+  }
+  if (commit) ctx.write_ok(WK_PCU_VF_COMMIT, WK_PCU_VF_COMMIT_GO);
+}
+
+inline void set_dvfs_enable(Context& ctx, bool on) {
+  ctx.write_ok(WK_PCU_DVFS_CTRL, on ? WK_PCU_DVFS_CTRL_ENABLE : 0);
+}
+
+inline void set_timeouts(Context& ctx, uint32_t accept, uint32_t response) {
+  ctx.write_ok(WK_PCU_DVFS_ACCEPT_TIMEOUT, accept);
+  ctx.write_ok(WK_PCU_DVFS_RESPONSE_TIMEOUT, response);
+}
+
+inline void commit_loop(Context& ctx) { ctx.write_ok(WK_PCU_COMMIT, WK_PCU_COMMIT_LOOP); }
+
+// Budget, quantum, per-core minimums and weights, then commit
+inline void program_alloc(Context& ctx, uint32_t budget, uint32_t quantum,
+                          const std::vector<uint16_t>& mins, const std::vector<uint8_t>& weights) {
+  ctx.write_ok(WK_PCU_BUDGET_CEIL, budget);
+  ctx.write_ok(WK_PCU_BOOST_QUANTUM, quantum);
+  for (int c = 0; c < kNumCores; ++c) {
+    if (c < static_cast<int>(mins.size())) ctx.write_ok(WK_PCU_CORE_MIN(c), mins[c]);
+    if (c < static_cast<int>(weights.size())) ctx.write_ok(WK_PCU_CORE_WEIGHT(c), weights[c]);
+  }
+  commit_loop(ctx);
+}
+
+inline uint32_t domain_state(Context& ctx, int d) { return ctx.read(WK_PCU_DOMAIN_STATE(d)); }
+
+inline int state_field(uint32_t word, uint32_t mask, uint32_t shift) {
+  return static_cast<int>((word & mask) >> shift);
+}
+
+// Quiet: both plants idle at the level's codes and no command valid
+inline bool domain_at(Context& ctx, const VfTable& table, int d, int level) {
+  const PortSample& s = ctx.last();
+  return ctx.plants.vr[d].value == table[level].vid && ctx.plants.cg[d].value == table[level].ratio &&
+         ctx.plants.vr[d].idle() && ctx.plants.cg[d].idle() && !s.vr_cmd_valid[d] &&
+         !s.cg_cmd_valid[d];
+}
+
+inline bool wait_domains_at(Context& ctx, const VfTable& table, const std::vector<int>& levels,
+                            uint64_t max_cycles) {
+  return ctx.wait_until(
+      [&]() {
+        for (int d = 0; d < kNumDomains; ++d) {
+          if (cores_in_domain(d) == 0) continue;
+          if (!domain_at(ctx, table, d, levels[d])) return false;
+        }
+        return true;
+      },
+      max_cycles);
+}
+
+inline void set_domain_requests(Context& ctx, int d, int level) {
+  for (int c = 0; c < kNumCores; ++c) {
+    if (domain_of_core(c) == d) ctx.plants.req_level[c] = static_cast<uint8_t>(level);
+  }
+}
+
+// Count commands each domain issues, for order checks
+struct CommandLog {
+  struct Entry {
+    uint64_t cycle;
+    int domain;
+    bool voltage;
+    int code;
+  };
+  std::vector<Entry> entries;
+
+  void attach(Context& ctx) {
+    ctx.after_edge.push_back([this](const PortSample& s) {
+      for (int d = 0; d < kNumDomains; ++d) {
+        if (s.vr_cmd_valid[d] && s.vr_cmd_ready[d]) entries.push_back({s.cycle, d, true, s.vr_cmd_vid[d]});
+        if (s.cg_cmd_valid[d] && s.cg_cmd_ready[d]) entries.push_back({s.cycle, d, false, s.cg_cmd_ratio[d]});
+      }
+    });
+  }
+
+  std::vector<Entry> of(int d, uint64_t from = 0) const {
+    std::vector<Entry> out;
+    for (const Entry& e : entries) {
+      if (e.domain == d && e.cycle >= from) out.push_back(e);
+    }
+    return out;
+  }
+};
+
+}  // namespace wk

@@ -1,0 +1,179 @@
+/* Winkler-PCU register map */
+#ifndef WK_PCU_REGS_H
+#define WK_PCU_REGS_H
+
+#include <stdint.h>
+
+/* Regions, address bits [15:12] */
+#define WK_PCU_REGION_SHIFT              12u
+#define WK_PCU_REGION_MASK               0xF000u
+#define WK_PCU_REGION_GLOBAL             0x0000u
+#define WK_PCU_REGION_SENSE              0x1000u
+#define WK_PCU_REGION_DROOP              0x2000u
+#define WK_PCU_REGION_SPECTRUM           0x3000u
+#define WK_PCU_REGION_RESDET             0x4000u
+#define WK_PCU_REGION_DAMP               0x5000u
+#define WK_PCU_REGION_TELEM              0x6000u
+#define WK_PCU_REGION_CAP                0x7000u
+#define WK_PCU_REGION_ALLOC              0x8000u
+#define WK_PCU_REGION_DVFS               0x9000u
+#define WK_PCU_REGION_LOG                0xA000u
+
+/* Global region */
+#define WK_PCU_ID                        0x0000u
+#define WK_PCU_ID_VALUE                  0x574B5043u
+#define WK_PCU_BUILD                     0x0004u
+#define WK_PCU_BUILD_CORES_SHIFT         0u
+#define WK_PCU_BUILD_CORES_MASK          0x000000FFu
+#define WK_PCU_BUILD_SITES_SHIFT         8u
+#define WK_PCU_BUILD_SITES_MASK          0x0000FF00u
+#define WK_PCU_BUILD_BINS_SHIFT          16u
+#define WK_PCU_BUILD_BINS_MASK           0x00FF0000u
+#define WK_PCU_IRQ_STATUS                0x0008u
+#define WK_PCU_IRQ_ENABLE                0x000Cu
+#define WK_PCU_IRQ_MASK                  0x0000000Fu
+#define WK_PCU_IRQ_SENSE_FAULT           (1u << 0)
+#define WK_PCU_IRQ_DVFS_FAULT            (1u << 1)
+#define WK_PCU_IRQ_DROOP_ESCALATE        (1u << 2)
+#define WK_PCU_IRQ_PERIOD                (1u << 3)
+#define WK_PCU_COMMIT                    0x0010u
+#define WK_PCU_COMMIT_SPECTRUM           (1u << 0)
+#define WK_PCU_COMMIT_LOOP               (1u << 1)
+#define WK_PCU_TIMESTAMP_LO              0x0018u
+#define WK_PCU_TIMESTAMP_HI              0x001Cu
+#define WK_PCU_THERMAL                   0x0020u
+#define WK_PCU_THERMAL_TRIP              (1u << 0)
+
+/* Sense region, one block per site */
+#define WK_PCU_SITE_STRIDE               32u
+#define WK_PCU_SITE_CTRL(s)              (0x1000u + WK_PCU_SITE_STRIDE * (s))
+#define WK_PCU_SITE_CTRL_ENABLE          (1u << 0)
+#define WK_PCU_SITE_CTRL_HOME_SHIFT      4u
+#define WK_PCU_SITE_CTRL_HOME_MASK       0x00000070u
+#define WK_PCU_SITE_CAL(s)               (0x1004u + WK_PCU_SITE_STRIDE * (s))
+#define WK_PCU_SITE_CAL_OFFSET_SHIFT     0u
+#define WK_PCU_SITE_CAL_OFFSET_MASK      0x000007FFu
+#define WK_PCU_SITE_CAL_GAIN_SHIFT       16u
+#define WK_PCU_SITE_CAL_GAIN_MASK        0x3FFF0000u
+#define WK_PCU_SITE_CAL_GAIN_RESET       0x1000u
+#define WK_PCU_SITE_THRESH(s)            (0x1008u + WK_PCU_SITE_STRIDE * (s))
+#define WK_PCU_SITE_THRESH1_SHIFT        0u
+#define WK_PCU_SITE_THRESH1_MASK         0x00000FFFu
+#define WK_PCU_SITE_THRESH2_SHIFT        16u
+#define WK_PCU_SITE_THRESH2_MASK         0x0FFF0000u
+#define WK_PCU_SITE_HYST(s)              (0x100Cu + WK_PCU_SITE_STRIDE * (s))
+#define WK_PCU_SITE_HYST1_SHIFT          0u
+#define WK_PCU_SITE_HYST1_MASK           0x00000FFFu
+#define WK_PCU_SITE_HYST2_SHIFT          16u
+#define WK_PCU_SITE_HYST2_MASK           0x0FFF0000u
+#define WK_PCU_SITE_STATUS(s)            (0x1010u + WK_PCU_SITE_STRIDE * (s))
+#define WK_PCU_SITE_STATUS_LEVEL_SHIFT   0u
+#define WK_PCU_SITE_STATUS_LEVEL_MASK    0x00000003u
+#define WK_PCU_SITE_STATUS_FAULT         (1u << 2)
+#define WK_PCU_SITE_STATUS_SAMPLE_SHIFT  4u
+#define WK_PCU_SITE_STATUS_SAMPLE_MASK   0x0000FFF0u
+#define WK_PCU_FAULT_MISS_LIMIT          0x1800u
+#define WK_PCU_FAULT_STUCK_LIMIT         0x1804u
+#define WK_PCU_FAULT_GOOD_LIMIT          0x1808u
+#define WK_PCU_FAULT_LIMIT_MASK          0x0000FFFFu
+#define WK_PCU_FAULT_MISS_STATUS         0x1810u
+#define WK_PCU_FAULT_STUCK_STATUS        0x1814u
+#define WK_PCU_FAULT_LIVE                0x1818u
+
+/* Droop region */
+#define WK_PCU_SITE_MASK_STRIDE          4u
+#define WK_PCU_SITE_MASK(s)              (0x2000u + WK_PCU_SITE_MASK_STRIDE * (s))
+#define WK_PCU_SITE_MASK_DOMAINS_MASK    0x000000FFu
+#define WK_PCU_DROOP_ESC_TIME            0x2100u
+#define WK_PCU_DROOP_HOLD_TIME           0x2104u
+#define WK_PCU_DROOP_TIME_MASK           0x0000FFFFu
+#define WK_PCU_DROOP_LEVEL               0x2108u
+#define WK_PCU_DROOP_LEVEL_SHIFT(d)      (2u * (d))
+#define WK_PCU_DROOP_LEVEL_MASK(d)       (0x3u << (2u * (d)))
+#define WK_PCU_DROOP_ESC_STATUS          0x210Cu
+#define WK_PCU_DROOP_ESC_STATUS_MASK     0x000000FFu
+
+/* Allocation region */
+#define WK_PCU_BUDGET_CEIL               0x8000u
+#define WK_PCU_BUDGET_MASK               0x003FFFFFu
+#define WK_PCU_BOOST_QUANTUM             0x8004u
+#define WK_PCU_BOOST_QUANTUM_MASK        0x0000FFFFu
+#define WK_PCU_ALLOC_STATUS              0x8008u
+#define WK_PCU_ALLOC_STATUS_SCALED       (1u << 0)
+#define WK_PCU_ALLOC_STATUS_CYCLES_SHIFT 16u
+#define WK_PCU_ALLOC_STATUS_CYCLES_MASK  0x0FFF0000u
+#define WK_PCU_GRANT_SUM                 0x800Cu
+#define WK_PCU_BUDGET                    0x8010u
+#define WK_PCU_CORE_STRIDE               4u
+#define WK_PCU_CORE_MIN(c)               (0x8100u + WK_PCU_CORE_STRIDE * (c))
+#define WK_PCU_CORE_MIN_MASK             0x0000FFFFu
+#define WK_PCU_CORE_WEIGHT(c)            (0x8200u + WK_PCU_CORE_STRIDE * (c))
+#define WK_PCU_CORE_WEIGHT_MASK          0x000000FFu
+#define WK_PCU_CORE_WEIGHT_RESET         1u
+#define WK_PCU_CORE_GRANT(c)             (0x8300u + WK_PCU_CORE_STRIDE * (c))
+#define WK_PCU_CORE_GRANT_MASK           0x0000FFFFu
+#define WK_PCU_DOMAIN_STRIDE             4u
+#define WK_PCU_DOMAIN_TARGET(d)          (0x8400u + WK_PCU_DOMAIN_STRIDE * (d))
+#define WK_PCU_DOMAIN_TARGET_LEVEL_SHIFT 0u
+#define WK_PCU_DOMAIN_TARGET_LEVEL_MASK  0x00000007u
+#define WK_PCU_DOMAIN_TARGET_REQ_SHIFT   4u
+#define WK_PCU_DOMAIN_TARGET_REQ_MASK    0x00000070u
+
+/* DVFS region */
+#define WK_PCU_DVFS_CTRL                 0x9000u
+#define WK_PCU_DVFS_CTRL_ENABLE          (1u << 0)
+#define WK_PCU_DVFS_STATUS               0x9004u
+#define WK_PCU_DVFS_STATUS_BUSY_SHIFT    0u
+#define WK_PCU_DVFS_STATUS_BUSY_MASK     0x000000FFu
+#define WK_PCU_DVFS_STATUS_ACTIVE        (1u << 8)
+#define WK_PCU_DVFS_STATUS_VF_PENDING    (1u << 9)
+#define WK_PCU_DVFS_FAULT                0x9008u
+#define WK_PCU_DVFS_FAULT_MASK           0x000000FFu
+#define WK_PCU_DVFS_STRAY                0x900Cu
+#define WK_PCU_DVFS_STRAY_MASK           0x0000FFFFu
+#define WK_PCU_DVFS_ACCEPT_TIMEOUT       0x9010u
+#define WK_PCU_DVFS_RESPONSE_TIMEOUT     0x9014u
+#define WK_PCU_DVFS_TIMEOUT_MASK         0x00FFFFFFu
+#define WK_PCU_DVFS_BOOT_VID             0x9018u
+#define WK_PCU_DVFS_BOOT_VID_MASK        0x000000FFu
+#define WK_PCU_VF_COMMIT                 0x901Cu
+#define WK_PCU_VF_COMMIT_GO              (1u << 0)
+#define WK_PCU_DOMAIN_STATE(d)           (0x9020u + WK_PCU_DOMAIN_STRIDE * (d))
+#define WK_PCU_DOMAIN_STATE_VID_SHIFT    0u
+#define WK_PCU_DOMAIN_STATE_VID_MASK     0x000000FFu
+#define WK_PCU_DOMAIN_STATE_RATIO_SHIFT  8u
+#define WK_PCU_DOMAIN_STATE_RATIO_MASK   0x00003F00u
+#define WK_PCU_DOMAIN_STATE_VID_KNOWN    (1u << 16)
+#define WK_PCU_DOMAIN_STATE_RATIO_KNOWN  (1u << 17)
+#define WK_PCU_DOMAIN_STATE_FAULT        (1u << 18)
+#define WK_PCU_DOMAIN_STATE_CAUSE_SHIFT  19u
+#define WK_PCU_DOMAIN_STATE_CAUSE_MASK   0x00380000u
+#define WK_PCU_DOMAIN_STATE_BUSY         (1u << 22)
+#define WK_PCU_DOMAIN_STATE_TARGET_SHIFT 24u
+#define WK_PCU_DOMAIN_STATE_TARGET_MASK  0x07000000u
+#define WK_PCU_VF_STRIDE                 8u
+#define WK_PCU_VF_LEVEL(l)               (0x9100u + WK_PCU_VF_STRIDE * (l))
+#define WK_PCU_VF_LEVEL_VID_SHIFT        0u
+#define WK_PCU_VF_LEVEL_VID_MASK         0x000000FFu
+#define WK_PCU_VF_LEVEL_RATIO_SHIFT      8u
+#define WK_PCU_VF_LEVEL_RATIO_MASK       0x00003F00u
+#define WK_PCU_VF_POWER(l)               (0x9104u + WK_PCU_VF_STRIDE * (l))
+#define WK_PCU_VF_POWER_POWER_SHIFT      0u
+#define WK_PCU_VF_POWER_POWER_MASK       0x0000FFFFu
+#define WK_PCU_VF_POWER_SCALE_SHIFT      16u
+#define WK_PCU_VF_POWER_SCALE_MASK       0xFFFF0000u
+
+/* DVFS fault causes */
+#define WK_PCU_CAUSE_NONE                0u
+#define WK_PCU_CAUSE_VR_ACCEPT           1u
+#define WK_PCU_CAUSE_VR_RESPONSE         2u
+#define WK_PCU_CAUSE_VR_ERROR            3u
+#define WK_PCU_CAUSE_CG_ACCEPT           4u
+#define WK_PCU_CAUSE_CG_RESPONSE         5u
+#define WK_PCU_CAUSE_CG_ERROR            6u
+
+/* Field helpers */
+#define WK_PCU_FIELD_GET(value, mask, shift) (((value) & (mask)) >> (shift))
+#define WK_PCU_FIELD_PUT(value, mask, shift) (((uint32_t)(value) << (shift)) & (mask))
+
+#endif
