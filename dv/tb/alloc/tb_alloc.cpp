@@ -83,6 +83,7 @@ class Bench {
   std::mt19937_64& rng() { return rng_; }
   int failures() const { return failures_; }
   int passes() const { return passes_; }
+  uint32_t pass_index() const { return pass_index_; }
   int max_latency() const { return max_latency_; }
   int max_cycles() const { return max_cycles_; }
 
@@ -217,6 +218,7 @@ class Bench {
       fail(std::string(name) + ": results changed " + std::to_string(edge) + " cycles after the start, bound " +
            std::to_string(kDoneBound));
     compare(expect, s, name);
+    tally(expect, s);
     held_ = sample();
     ++pass_index_;
     ++passes_;
@@ -293,6 +295,38 @@ class Bench {
 
   void set_verbose(bool v) { verbose_ = v; }
 
+  // Kinds of pass seen, from the reference results
+  struct Tally {
+    int scaled = 0;
+    int filled_short = 0;
+    int demand_met = 0;
+    int boost_admitted = 0;
+    int boost_refused = 0;
+    int target_below_request = 0;
+  };
+  const Tally& seen() const { return tally_; }
+
+  void tally(const wk::AllocResult& e, const Stimulus& s) {
+    if (e.scaled) ++tally_.scaled;
+    uint32_t demand = 0;
+    int admitted = 0;
+    int refused = 0;
+    for (int c = 0; c < kCores; ++c) {
+      demand += s.power[e.req[c * kDomains / kCores]];
+      admitted += e.boost_ack[c];
+      refused += s.boost_req[c] && !e.boost_ack[c];
+    }
+    if (!e.scaled && e.grant_sum < demand) ++tally_.filled_short;
+    if (!e.scaled && e.grant_sum >= demand) ++tally_.demand_met;
+    if (admitted) ++tally_.boost_admitted;
+    if (refused) ++tally_.boost_refused;
+    for (int d = 0; d < kDomains; ++d)
+      if (e.target[d] < e.req[d]) {
+        ++tally_.target_below_request;
+        break;
+      }
+  }
+
  private:
   void scramble_requests() {
     std::vector<uint8_t> level(kCores);
@@ -318,6 +352,7 @@ class Bench {
   int max_cycles_ = 0;
   bool assert_seen_ = false;
   bool verbose_ = false;
+  Tally tally_;
 };
 
 // Power column with a requested level per core
@@ -424,7 +459,7 @@ Stimulus random_stimulus(std::mt19937_64& rng) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
-  int random_passes = 400;
+  int random_passes = 1500;
   bool verbose = false;
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc)
@@ -522,9 +557,10 @@ int main(int argc, char** argv) {
     s.boost_req.assign(kCores, true);
     s.quantum = 50;
     s.budget = 50 + static_cast<uint32_t>(rng() % 50);
+    const int start = static_cast<int>(bench.pass_index() % kCores);
     const wk::AllocResult r = bench.pass(s, "boost rotation", false);
     const int first = static_cast<int>(std::find(r.boost_ack.begin(), r.boost_ack.end(), true) - r.boost_ack.begin());
-    if (first != i % kCores) bench.fail("reference rotation start " + std::to_string(first));
+    if (first != start) bench.fail("reference rotation start " + std::to_string(first));
     bench.idle(static_cast<int>(rng() % 3));
   }
   step("boost rotation");
@@ -585,6 +621,16 @@ int main(int argc, char** argv) {
 
   std::printf("passes %d, longest pass %d cycles from start to results, maximum o_cycles %d (NUM_CORES %d)\n",
               bench.passes(), bench.max_latency(), bench.max_cycles(), kCores);
+  // Every kind of pass must have been exercised
+  const auto& seen = bench.seen();
+  std::printf("pass kinds: scaled %d, filled short of demand %d, demand met %d, boost admitted %d, boost refused %d, "
+              "target below request %d\n",
+              seen.scaled, seen.filled_short, seen.demand_met, seen.boost_admitted, seen.boost_refused,
+              seen.target_below_request);
+  if (!seen.scaled || !seen.filled_short || !seen.demand_met || !seen.boost_admitted || !seen.boost_refused ||
+      !seen.target_below_request)
+    bench.fail("a kind of pass was never exercised");
+
   const int failures = bench.failures() + self_failures;
   std::printf("%s: tb_alloc NUM_CORES %d seed %llu, %d failures\n", failures ? "FAIL" : "PASS", kCores,
               static_cast<unsigned long long>(seed), failures);
