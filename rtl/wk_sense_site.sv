@@ -1,0 +1,312 @@
+// Sensor site lane
+
+module wk_sense_site
+  import wk_pkg::*;
+(
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  sense_code_t                        i_code,
+    input  logic                               i_valid,
+    input  sense_site_cfg_t                    i_cfg,
+    input  sense_fault_cfg_t                   i_fault_cfg,
+    input  vid_t             [NUM_DOMAINS-1:0] i_nominal_vid,
+    output site_level_t                        o_level,
+    output cal_t                               o_cal_sample,
+    output logic                               o_cal_valid,
+    output logic                               o_fault,
+    output logic                               o_miss_set,
+    output logic                               o_stuck_set,
+    output logic                               o_fault_enter
+);
+
+  localparam int POINT_W = CAL_THRESH_W + 1;
+  localparam int CAL_INT_W = CAL_FULL_W - CAL_GAIN_FRAC;
+  localparam int NUM_FLAGS = 2;
+  localparam logic signed [CAL_FULL_W-1:0] ROUND_HALF = CAL_FULL_W'(1) <<< (CAL_GAIN_FRAC - 1);
+  localparam logic [FAULT_CNT_W-1:0] COUNT_MAX = '1;
+  localparam cal_t CAL_MAX = '1;
+
+  typedef logic signed [CAL_FULL_W-1:0] full_t;
+  typedef logic [POINT_W-1:0] point_t;
+  typedef logic [FAULT_CNT_W-1:0] count_t;
+
+  // Preparation stage
+  logic                                             enable_r;
+  logic        [  CAL_GAIN_W-1:0]                   gain_r;
+  full_t                                            bias_nxt;
+  full_t                                            bias_r;
+  point_t      [   NUM_FLAGS-1:0]                   trip_nxt;
+  point_t      [   NUM_FLAGS-1:0]                   trip_r;
+  point_t      [   NUM_FLAGS-1:0]                   release_nxt;
+  point_t      [   NUM_FLAGS-1:0]                   release_r;
+  logic        [CAL_THRESH_W-1:0]                   reference;
+  logic        [   NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
+  logic        [   NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
+
+  // Input stage and fault counts
+  sense_code_t                                      code_r;
+  logic                                             valid_r;
+  sense_code_t                                      last_code_nxt;
+  sense_code_t                                      last_code_r;
+  count_t                                           miss_nxt;
+  count_t                                           miss_r;
+  count_t                                           same_nxt;
+  count_t                                           same_r;
+  count_t                                           good_nxt;
+  count_t                                           good_r;
+  count_t                                           good_inc;
+  count_t                                           good_target;
+  logic                                             fault_nxt;
+  logic                                             fault_r;
+  logic                                             miss_cond;
+  logic                                             stuck_cond;
+  logic                                             healthy_r;
+
+  // Calibration stage
+  full_t                                            full_nxt;
+  full_t                                            full_r;
+  logic                                             valid_full_r;
+  logic                                             healthy_full_r;
+
+  // Comparator and output stage
+  logic        [   NUM_FLAGS-1:0]                   below_trip;
+  logic        [   NUM_FLAGS-1:0]                   above_release;
+  logic        [   NUM_FLAGS-1:0]                   flags_nxt;
+  logic        [   NUM_FLAGS-1:0]                   flags_r;
+  logic signed [   CAL_INT_W-1:0]                   cal_int;
+  cal_t                                             cal_nxt;
+  cal_t                                             cal_r;
+  logic                                             cal_valid_r;
+
+  // Prepare the reference, trip and release points
+  assign reference = {i_nominal_vid[i_cfg.home], VID_TO_CAL_SHIFT'(0)};
+  assign thresh = {i_cfg.thresh2, i_cfg.thresh1};
+  assign hyst = {i_cfg.hyst2, i_cfg.hyst1};
+
+  always_comb begin
+    for (int k = 0; k < NUM_FLAGS; k++) begin
+      trip_nxt[k] = (reference > thresh[k]) ? POINT_W'(reference - thresh[k]) : '0;
+      release_nxt[k] = trip_nxt[k] + POINT_W'(hyst[k]);
+    end
+  end
+
+  // Fold the offset and the rounding half into one constant
+  assign bias_nxt = ROUND_HALF - CAL_FULL_W'(i_cfg.offset * $signed({1'b0, i_cfg.gain}));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      enable_r <= 1'b0;
+      gain_r <= '0;
+      bias_r <= '0;
+      trip_r <= '0;
+      release_r <= '0;
+    end else begin
+      enable_r <= i_cfg.enable;
+      gain_r <= i_cfg.gain;
+      bias_r <= bias_nxt;
+      trip_r <= trip_nxt;
+      release_r <= release_nxt;
+    end
+  end
+
+  // Update the missing and stuck counts for this cycle
+  always_comb begin
+    last_code_nxt = last_code_r;
+    miss_nxt = '0;
+    same_nxt = '0;
+    if (enable_r) begin
+      if (i_valid) begin
+        last_code_nxt = i_code;
+        if (i_code == last_code_r) begin
+          same_nxt = (same_r == COUNT_MAX) ? same_r : same_r + 1'b1;
+        end
+      end else begin
+        miss_nxt = (miss_r == COUNT_MAX) ? miss_r : miss_r + 1'b1;
+        same_nxt = same_r;
+      end
+    end
+  end
+
+  assign miss_cond = enable_r && (i_fault_cfg.miss_limit != '0) &&
+      (miss_nxt >= i_fault_cfg.miss_limit);
+  assign stuck_cond = enable_r && (i_fault_cfg.stuck_limit != '0) &&
+      (same_nxt >= i_fault_cfg.stuck_limit);
+
+  // Enter fault on a condition, leave it after enough good samples
+  assign good_inc = (good_r == COUNT_MAX) ? good_r : good_r + 1'b1;
+  assign good_target = (i_fault_cfg.good_limit == '0) ? count_t'(1) : i_fault_cfg.good_limit;
+
+  always_comb begin
+    good_nxt  = '0;
+    fault_nxt = 1'b0;
+    if (enable_r) begin
+      if (miss_cond || stuck_cond) begin
+        fault_nxt = 1'b1;
+      end else if (fault_r && i_valid) begin
+        if (good_inc >= good_target) begin
+          fault_nxt = 1'b0;
+        end else begin
+          good_nxt  = good_inc;
+          fault_nxt = 1'b1;
+        end
+      end else begin
+        fault_nxt = fault_r;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      code_r <= '0;
+      valid_r <= 1'b0;
+      last_code_r <= '0;
+      miss_r <= '0;
+      same_r <= '0;
+      good_r <= '0;
+      fault_r <= 1'b0;
+      healthy_r <= 1'b0;
+    end else begin
+      code_r <= i_code;
+      valid_r <= i_valid;
+      last_code_r <= last_code_nxt;
+      miss_r <= miss_nxt;
+      same_r <= same_nxt;
+      good_r <= good_nxt;
+      fault_r <= fault_nxt;
+      healthy_r <= !fault_nxt;
+    end
+  end
+
+  // Calibrate at full precision
+  assign full_nxt = CAL_FULL_W'($signed({1'b0, code_r}) * $signed({1'b0, gain_r})) + bias_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      full_r <= '0;
+      valid_full_r <= 1'b0;
+      healthy_full_r <= 1'b0;
+    end else begin
+      full_r <= full_nxt;
+      valid_full_r <= valid_r;
+      healthy_full_r <= healthy_r;
+    end
+  end
+
+  // Compare against the scaled trip and release points
+  always_comb begin
+    for (int k = 0; k < NUM_FLAGS; k++) begin
+      below_trip[k] = full_r < $signed({2'b00, trip_r[k], CAL_GAIN_FRAC'(0)});
+      above_release[k] = full_r >= $signed({2'b00, release_r[k], CAL_GAIN_FRAC'(0)});
+    end
+  end
+
+  // Update the comparator flags
+  always_comb begin
+    flags_nxt = flags_r;
+    if (!enable_r || !healthy_full_r) begin
+      flags_nxt = '0;
+    end else if (valid_full_r) begin
+      for (int k = 0; k < NUM_FLAGS; k++) begin
+        flags_nxt[k] = flags_r[k] ? !above_release[k] : below_trip[k];
+      end
+    end
+  end
+
+  // Round and saturate for the spectrum path
+  assign cal_int = full_r[CAL_FULL_W-1:CAL_GAIN_FRAC];
+
+  always_comb begin
+    if (cal_int < 0) begin
+      cal_nxt = '0;
+    end else if (cal_int > $signed(CAL_INT_W'(CAL_MAX))) begin
+      cal_nxt = CAL_MAX;
+    end else begin
+      cal_nxt = cal_int[CAL_W-1:0];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      flags_r <= '0;
+      cal_r <= '0;
+      cal_valid_r <= 1'b0;
+    end else begin
+      flags_r <= flags_nxt;
+      cal_valid_r <= valid_full_r;
+      if (valid_full_r) begin
+        cal_r <= cal_nxt;
+      end
+    end
+  end
+
+  // Drive the outputs
+  assign o_level = flags_r[1] ? site_level_t'(2) : site_level_t'(flags_r[0]);
+  assign o_cal_sample = cal_r;
+  assign o_cal_valid = cal_valid_r;
+  assign o_fault = fault_r;
+  assign o_miss_set = i_rst_n && miss_cond;
+  assign o_stuck_set = i_rst_n && stuck_cond;
+  assign o_fault_enter = i_rst_n && !fault_r && fault_nxt;
+
+`ifndef SYNTHESIS
+  // Reference calibration in the rounded form, for the checks below
+  logic signed     [ CAL_FULL_W-1:0] check_cal;
+  point_t                            check_trip  [NUM_FLAGS];
+  logic            [  NUM_FLAGS-1:0] check_below;
+  sense_site_cfg_t                   check_cfg_r;
+  vid_t            [NUM_DOMAINS-1:0] check_vid_r;
+  logic            [            1:0] cfg_quiet_r;
+
+  always_comb begin
+    check_cal = ((CAL_FULL_W'($signed({1'b0, i_code})) - CAL_FULL_W'(i_cfg.offset)) *
+                 CAL_FULL_W'($signed({1'b0, i_cfg.gain})) + ROUND_HALF) >>> CAL_GAIN_FRAC;
+    for (int k = 0; k < NUM_FLAGS; k++) begin
+      check_trip[k] = ({1'b0, reference} > {1'b0, thresh[k]}) ?
+          POINT_W'({1'b0, reference} - {1'b0, thresh[k]}) : '0;
+      check_below[k] = check_cal < $signed({{(CAL_FULL_W - POINT_W) {1'b0}}, check_trip[k]});
+    end
+  end
+
+  // Count edges with unchanged settings
+  always_ff @(posedge i_clk) begin
+    check_cfg_r <= i_cfg;
+    check_vid_r <= i_nominal_vid;
+    if (!i_rst_n || i_cfg != check_cfg_r || i_nominal_vid != check_vid_r) begin
+      cfg_quiet_r <= '0;
+    end else if (cfg_quiet_r != '1) begin
+      cfg_quiet_r <= cfg_quiet_r + 1'b1;
+    end
+  end
+
+  // An evaluated sample below trip point k gives level k or more at edge n+2
+  for (genvar k = 0; k < NUM_FLAGS; k++) begin : g_bound
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        (i_valid && i_cfg.enable && check_below[k]) ##1 !o_fault ##1 (cfg_quiet_r >= 2'd2)
+        |=> (o_level > site_level_t'(k)))
+    else $error("site level missed a crossing of trip point %0d", k + 1);
+  end
+
+  // A faulted or disabled site shows level 0
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (!enable_r || !healthy_full_r) |=> (o_level == '0))
+  else $error("site level not forced to 0");
+
+  // Fault entry is a single pulse that sets the fault
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fault_enter |=> o_fault)
+  else $error("fault entry did not set the fault");
+
+  // Conditions hold only in fault
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_miss_set || o_stuck_set) |=> o_fault)
+  else $error("fault condition without fault");
+
+  // A disabled site has no counts and no fault
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !enable_r |=> (miss_r == '0 && same_r == '0 && good_r == '0 && !fault_r))
+  else $error("disabled site kept a count");
+
+  // The level never exceeds 2
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level != site_level_t'(3))
+  else $error("site level out of range");
+`endif
+
+endmodule
