@@ -1,0 +1,12 @@
+# Tool commands
+
+# Simulator for the test builds (Verilator's options)
+SIM_VERILATE ?= poppy verilate
+
+# Structural check of the design
+ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
+ELAB_TRUSTED_FLAG ?= --ours
+
+# Synthesis
+SYNTHESIS ?= gatesyn
+SYNTH_SCRIPT ?= tools/synth.tcl
