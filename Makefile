@@ -1,0 +1,141 @@
+# Winkler-PCU build and check targets
+
+include tools/tools.mk
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DELETE_ON_ERROR:
+
+ROOT := $(CURDIR)
+BUILD ?= $(ROOT)/build
+JOBS ?= $(shell nproc)
+BUILD_JOBS ?= $(JOBS)
+VERILATOR ?= verilator
+SLANG ?= slang
+SBY ?= sby
+PYTHON ?= python3
+
+TOP := wk_pcu
+BUILDS := default cores4 cores64 sites1 sites16 bins2 bins16
+ALLOC_CORES := 4 32 64
+
+# Parameters of each build, as NUM_CORES NUM_SITES NUM_BINS
+PARAMS_default := 32 8 8
+PARAMS_cores4 := 4 8 8
+PARAMS_cores64 := 64 8 8
+PARAMS_sites1 := 32 1 8
+PARAMS_sites16 := 32 16 8
+PARAMS_bins2 := 32 8 2
+PARAMS_bins16 := 32 8 16
+harness_defines = -DWK_NUM_CORES=$(word 1,$(PARAMS_$1)) -DWK_NUM_SITES=$(word 2,$(PARAMS_$1)) -DWK_NUM_BINS=$(word 3,$(PARAMS_$1))
+
+RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/builds/*.f rtl/*.vlt)
+HARNESS_SOURCES := $(wildcard dv/harness/*.cpp dv/model/*.cpp)
+HARNESS_DEPS := $(wildcard dv/harness/* dv/model/* dv/tb/common/* sw/*.h)
+WAIVERS := rtl/wk_pcu.vlt
+
+# Options shared by every simulation build
+SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal
+CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
+
+.PHONY: all lint test elab formal synth mutants sims tbs clean
+all: lint test elab
+
+# Lint each build with Verilator and slang
+LINT_STAMPS := $(BUILDS:%=$(BUILD)/lint/%.ok)
+lint:
+	@$(MAKE) --no-print-directory -j$(JOBS) $(LINT_STAMPS)
+	@echo "lint: $(words $(BUILDS)) builds clean"
+
+$(BUILD)/lint/%.ok: $(RTL_SOURCES)
+	@mkdir -p $(@D)
+	@echo "lint: $* (verilator)"
+	@$(VERILATOR) --lint-only -Wall --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
+	  > $(@D)/$*.verilator.log 2>&1 || { cat $(@D)/$*.verilator.log; exit 1; }
+	@echo "lint: $* (slang)"
+	@$(SLANG) --quiet -Werror --top $(TOP) -F rtl/builds/$*.f \
+	  > $(@D)/$*.slang.log 2>&1 || { cat $(@D)/$*.slang.log; exit 1; }
+	@touch $@
+
+# Top-level simulation builds, one folder each
+SIM_BINS := $(BUILDS:%=$(BUILD)/sim_%/wk_sim)
+sims: $(SIM_BINS)
+
+$(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build: sim_$*"
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
+	  -CFLAGS "$(CXX_FLAGS) $(call harness_defines,$*)" \
+	  -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: sim_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "build: sim_$* done in $$(( $$(date +%s) - start )) s"
+
+# Unit testbenches
+TB_BINS := $(ALLOC_CORES:%=$(BUILD)/tb_alloc_%/tb_alloc) $(BUILD)/tb_dvfs/tb_dvfs
+tbs: $(TB_BINS)
+
+$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build: tb_alloc_$*"
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_alloc -GNUM_CORES=$* $(WAIVERS) -F rtl/wk_pcu.f \
+	  -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$*" \
+	  -Mdir $(@D) -o tb_alloc $(addprefix $(ROOT)/,$(wildcard dv/tb/alloc/*.cpp dv/model/alloc_ref*.cpp)) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: tb_alloc_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "build: tb_alloc_$* done in $$(( $$(date +%s) - start )) s"
+
+$(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build: tb_dvfs"
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_dvfs $(WAIVERS) -F rtl/wk_pcu.f \
+	  -CFLAGS "$(CXX_FLAGS)" \
+	  -Mdir $(@D) -o tb_dvfs $(addprefix $(ROOT)/,$(wildcard dv/tb/dvfs/*.cpp)) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: tb_dvfs FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "build: tb_dvfs done in $$(( $$(date +%s) - start )) s"
+
+# Run the test list; the runner builds what the list needs
+test:
+	@$(PYTHON) dv/run_tests --jobs $(JOBS) --build $(BUILD)
+
+# Structural check of the default build, macro models trusted
+ELAB_MODELS := $(wildcard rtl/models/*.sv)
+elab: $(BUILD)/elab/elab.ok
+
+$(BUILD)/elab/elab.ok: $(RTL_SOURCES)
+	@mkdir -p $(@D)
+	@echo "elab: $(TOP) default build"
+	@$(ELAB_CHECK) --top $(TOP) $(foreach m,$(ELAB_MODELS),$(ELAB_TRUSTED_FLAG) $(m)) -F rtl/builds/default.f \
+	  > $(@D)/elab.log 2>&1 || { cat $(@D)/elab.log; echo "elab: FAILED"; exit 1; }
+	@echo "elab: no latch, loop, undriven or multiply driven net"
+	@touch $@
+
+# Proofs, every job under dv/formal
+FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found under dv/formal"; exit 1; }
+	@mkdir -p $(BUILD)/formal
+	@fail=0; for job in $(FORMAL_JOBS); do \
+	  unit=$$(basename $$(dirname $$job)); name=$$(basename $$job .sby); \
+	  out=$(BUILD)/formal/$$unit/$$name; mkdir -p $$(dirname $$out); \
+	  echo "formal: $$unit/$$name"; \
+	  if $(SBY) -f -d $$out $$job > $$out.log 2>&1 && grep -q "DONE (PASS" $$out.log; then \
+	    echo "formal: $$unit/$$name PASS"; \
+	  else echo "formal: $$unit/$$name FAIL (log in $$out.log)"; fail=1; fi; \
+	done; exit $$fail
+
+# Synthesis of the default build at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	$(SYNTHESIS) $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth
+
+# Deliberate test bugs from the mutant table, each in a copy of the tree
+mutants:
+	@$(PYTHON) dv/mutants/run --jobs $(JOBS) --build $(BUILD)
+
+clean:
+	rm -rf $(BUILD)
