@@ -1,0 +1,41 @@
+// Two-flop synchronizer
+
+module wk_sync #(
+    parameter logic RESET_VALUE = 1'b0
+) (
+    input  logic i_clk,
+    input  logic i_rst_n,
+    input  logic i_async,
+    output logic o_sync
+);
+
+  logic meta_r;
+  logic sync_r;
+
+  // Sample the pin, then resolve
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      meta_r <= RESET_VALUE;
+      sync_r <= RESET_VALUE;
+    end else begin
+      meta_r <= i_async;
+      sync_r <= meta_r;
+    end
+  end
+
+  assign o_sync = sync_r;
+
+`ifndef SYNTHESIS
+  // Output follows the first flop one cycle later
+  property p_sync_follows;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (sync_r == $past(
+        meta_r
+    ));
+  endproperty
+  a_sync_follows :
+  assert property (p_sync_follows);
+`endif
+
+endmodule
