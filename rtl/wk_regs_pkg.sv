@@ -1,0 +1,57 @@
+// Register file select codes
+
+package wk_regs_pkg;
+
+  // Index width of the register arrays
+  localparam int INDEX_W = 6;
+
+  // Register selected by an address
+  typedef enum logic [5:0] {
+    SEL_NONE,
+    SEL_ID,
+    SEL_BUILD,
+    SEL_IRQ_STATUS,
+    SEL_IRQ_ENABLE,
+    SEL_COMMIT,
+    SEL_TIMESTAMP_LO,
+    SEL_TIMESTAMP_HI,
+    SEL_THERMAL,
+    SEL_SITE_CTRL,
+    SEL_SITE_CAL,
+    SEL_SITE_THRESH,
+    SEL_SITE_HYST,
+    SEL_SITE_STATUS,
+    SEL_FAULT_MISS_LIMIT,
+    SEL_FAULT_STUCK_LIMIT,
+    SEL_FAULT_GOOD_LIMIT,
+    SEL_FAULT_MISS_STATUS,
+    SEL_FAULT_STUCK_STATUS,
+    SEL_FAULT_LIVE,
+    SEL_SITE_MASK,
+    SEL_DROOP_ESC_TIME,
+    SEL_DROOP_HOLD_TIME,
+    SEL_DROOP_LEVEL,
+    SEL_DROOP_ESC_STATUS,
+    SEL_BUDGET_CEIL,
+    SEL_BOOST_QUANTUM,
+    SEL_ALLOC_STATUS,
+    SEL_GRANT_SUM,
+    SEL_BUDGET,
+    SEL_CORE_MIN,
+    SEL_CORE_WEIGHT,
+    SEL_CORE_GRANT,
+    SEL_DOMAIN_TARGET,
+    SEL_DVFS_CTRL,
+    SEL_DVFS_STATUS,
+    SEL_DVFS_FAULT,
+    SEL_DVFS_STRAY,
+    SEL_DVFS_ACCEPT_TIMEOUT,
+    SEL_DVFS_RESPONSE_TIMEOUT,
+    SEL_DVFS_BOOT_VID,
+    SEL_VF_COMMIT,
+    SEL_DOMAIN_STATE,
+    SEL_VF_LEVEL,
+    SEL_VF_POWER
+  } reg_sel_e;
+
+endpackage
