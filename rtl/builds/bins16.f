@@ -1,0 +1,2 @@
+-F ../wk_pcu.f
+-GNUM_BINS=16

@@ -1,0 +1,1 @@
+-F ../wk_pcu.f

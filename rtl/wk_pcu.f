@@ -1,0 +1,19 @@
+wk_pkg.sv
+wk_regs_pkg.sv
+models/fakeram7_128x64.sv
+models/fakeram7_256x32.sv
+wk_sync.sv
+wk_ram_sp.sv
+wk_timebase.sv
+wk_sense_site.sv
+wk_sense.sv
+wk_droop_domain.sv
+wk_droop.sv
+wk_alloc_lane.sv
+wk_alloc_tree.sv
+wk_alloc.sv
+wk_dvfs_seq.sv
+wk_dvfs.sv
+wk_regs_decode.sv
+wk_regs.sv
+wk_pcu.sv

@@ -1,0 +1,346 @@
+// Winkler-PCU top level
+
+module wk_pcu
+  import wk_pkg::*;
+#(
+    parameter int NUM_CORES = 32,
+    parameter int NUM_SITES = 8,
+    parameter int NUM_BINS  = 8
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Sensors
+    input sense_code_t [NUM_SITES-1:0] i_sense_code,
+    input logic        [NUM_SITES-1:0] i_sense_valid,
+
+    // Cores
+    input  core_events_t [NUM_CORES-1:0] i_core_events,
+    input  level_t       [NUM_CORES-1:0] i_core_req_level,
+    input  logic         [NUM_CORES-1:0] i_core_boost_req,
+    output logic         [NUM_CORES-1:0] o_core_boost_ack,
+    output throttle_t    [NUM_CORES-1:0] o_core_throttle,
+    output power_t       [NUM_CORES-1:0] o_core_grant,
+
+    // Thermal
+    input logic [NUM_DOMAINS-1:0][TEMP_W-1:0] i_domain_temp,
+    input logic                               i_therm_trip,
+
+    // Clock stretch
+    output logic [NUM_DOMAINS-1:0] o_clk_stretch,
+
+    // Regulators
+    output logic [NUM_DOMAINS-1:0] o_vr_cmd_valid,
+    output vid_t [NUM_DOMAINS-1:0] o_vr_cmd_vid,
+    input  logic [NUM_DOMAINS-1:0] i_vr_cmd_ready,
+    input  logic [NUM_DOMAINS-1:0] i_vr_rsp_valid,
+    input  vid_t [NUM_DOMAINS-1:0] i_vr_rsp_vid,
+    input  logic [NUM_DOMAINS-1:0] i_vr_rsp_error,
+
+    // Clock generator
+    output logic   [NUM_DOMAINS-1:0] o_cg_cmd_valid,
+    output ratio_t [NUM_DOMAINS-1:0] o_cg_cmd_ratio,
+    input  logic   [NUM_DOMAINS-1:0] i_cg_cmd_ready,
+    input  logic   [NUM_DOMAINS-1:0] i_cg_rsp_valid,
+    input  ratio_t [NUM_DOMAINS-1:0] i_cg_rsp_ratio,
+    input  logic   [NUM_DOMAINS-1:0] i_cg_rsp_error,
+
+    // APB
+    input  logic                  i_psel,
+    input  logic                  i_penable,
+    input  logic                  i_pwrite,
+    input  logic [APB_ADDR_W-1:0] i_paddr,
+    input  logic [APB_DATA_W-1:0] i_pwdata,
+    input  logic [APB_STRB_W-1:0] i_pstrb,
+    input  logic [           2:0] i_pprot,
+    output logic [APB_DATA_W-1:0] o_prdata,
+    output logic                  o_pready,
+    output logic                  o_pslverr,
+
+    // Interrupt
+    output logic o_irq
+);
+
+  // Timebase
+  logic                                     period_strobe;
+  logic                [   TIMESTAMP_W-1:0] timestamp;
+  logic                                     alloc_start_r;
+
+  // Thermal pin
+  logic                                     therm_trip_sync;
+
+  // Sense
+  sense_site_cfg_t     [     NUM_SITES-1:0] site_cfg;
+  sense_fault_cfg_t                         fault_cfg;
+  site_level_t         [     NUM_SITES-1:0] site_level;
+  cal_t                [     NUM_SITES-1:0] cal_sample;
+  logic                [     NUM_SITES-1:0] cal_valid;
+  logic                [     NUM_SITES-1:0] site_fault;
+  logic                [     NUM_SITES-1:0] miss_set;
+  logic                [     NUM_SITES-1:0] stuck_set;
+  logic                [     NUM_SITES-1:0] fault_enter;
+
+  // Droop
+  domain_mask_t        [     NUM_SITES-1:0] site_mask;
+  droop_cfg_t                               droop_cfg;
+  throttle_t           [   NUM_DOMAINS-1:0] domain_level;
+  logic                [   NUM_DOMAINS-1:0] escalate;
+
+  // Allocation
+  budget_t                                  budget_ceil;
+  power_t                                   boost_quantum;
+  power_t              [     NUM_CORES-1:0] core_min;
+  weight_t             [     NUM_CORES-1:0] core_weight;
+  level_t              [   NUM_DOMAINS-1:0] domain_target;
+  level_t              [   NUM_DOMAINS-1:0] domain_req;
+  logic                                     alloc_done;
+  logic                                     alloc_busy;
+  budget_t                                  grant_sum;
+  budget_t                                  alloc_budget;
+  logic                                     alloc_scaled;
+  logic                [ALLOC_CYCLES_W-1:0] alloc_cycles;
+
+  // DVFS
+  dvfs_cfg_t                                dvfs_cfg;
+  vf_entry_t           [    NUM_LEVELS-1:0] vf;
+  logic                                     vf_pending;
+  logic                [   NUM_DOMAINS-1:0] fault_clear;
+  logic                                     stray_clear;
+  vid_t                [   NUM_DOMAINS-1:0] nominal_vid;
+  dvfs_domain_status_t [   NUM_DOMAINS-1:0] dvfs_status;
+  logic                                     dvfs_active;
+  logic                [   NUM_DOMAINS-1:0] dvfs_fault_set;
+  logic                [     COUNTER_W-1:0] stray_count;
+  logic                                     stray_event;
+
+  // ------------------------------------------------------------------
+  // Shared pieces
+
+  wk_timebase u_timebase (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .o_period_strobe(period_strobe),
+      .o_timestamp    (timestamp)
+  );
+
+  // Start the allocation pass one cycle after the apply edge
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      alloc_start_r <= 1'b0;
+    end else begin
+      alloc_start_r <= period_strobe;
+    end
+  end
+
+  wk_sync u_therm_sync (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_async(i_therm_trip),
+      .o_sync (therm_trip_sync)
+  );
+
+  // ------------------------------------------------------------------
+  // First-droop path
+
+  wk_sense #(
+      .NUM_SITES(NUM_SITES)
+  ) u_sense (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_code       (i_sense_code),
+      .i_valid      (i_sense_valid),
+      .i_site_cfg   (site_cfg),
+      .i_fault_cfg  (fault_cfg),
+      .i_nominal_vid(nominal_vid),
+      .o_site_level (site_level),
+      .o_cal_sample (cal_sample),
+      .o_cal_valid  (cal_valid),
+      .o_site_fault (site_fault),
+      .o_miss_set   (miss_set),
+      .o_stuck_set  (stuck_set),
+      .o_fault_enter(fault_enter)
+  );
+
+  // Damping is not built, so no core receives a pulse
+  wk_droop #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_CORES(NUM_CORES)
+  ) u_droop (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_site_level   (site_level),
+      .i_site_mask    (site_mask),
+      .i_cfg          (droop_cfg),
+      .i_damp_pulse   ('0),
+      .o_core_throttle(o_core_throttle),
+      .o_clk_stretch  (o_clk_stretch),
+      .o_domain_level (domain_level),
+      .o_escalate     (escalate)
+  );
+
+  // ------------------------------------------------------------------
+  // Allocation and sequencing
+
+  // Capping is not built, so the budget is the active ceiling
+  wk_alloc #(
+      .NUM_CORES(NUM_CORES)
+  ) u_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sample        (alloc_start_r),
+      .i_start         (alloc_start_r),
+      .i_budget        (budget_ceil),
+      .i_quantum       (boost_quantum),
+      .i_core_min      (core_min),
+      .i_core_weight   (core_weight),
+      .i_vf            (vf),
+      .i_core_req_level(i_core_req_level),
+      .i_core_boost_req(i_core_boost_req),
+      .o_core_grant    (o_core_grant),
+      .o_core_boost_ack(o_core_boost_ack),
+      .o_domain_target (domain_target),
+      .o_domain_req    (domain_req),
+      .o_done          (alloc_done),
+      .o_busy          (alloc_busy),
+      .o_grant_sum     (grant_sum),
+      .o_budget        (alloc_budget),
+      .o_scaled        (alloc_scaled),
+      .o_cycles        (alloc_cycles)
+  );
+
+  wk_dvfs #(
+      .NUM_CORES(NUM_CORES)
+  ) u_dvfs (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_cfg          (dvfs_cfg),
+      .i_vf           (vf),
+      .i_vf_pending   (vf_pending),
+      .i_domain_target(domain_target),
+      .i_fault_clear  (fault_clear),
+      .i_stray_clear  (stray_clear),
+      .o_vr_cmd_valid (o_vr_cmd_valid),
+      .o_vr_cmd_vid   (o_vr_cmd_vid),
+      .i_vr_cmd_ready (i_vr_cmd_ready),
+      .i_vr_rsp_valid (i_vr_rsp_valid),
+      .i_vr_rsp_vid   (i_vr_rsp_vid),
+      .i_vr_rsp_error (i_vr_rsp_error),
+      .o_cg_cmd_valid (o_cg_cmd_valid),
+      .o_cg_cmd_ratio (o_cg_cmd_ratio),
+      .i_cg_cmd_ready (i_cg_cmd_ready),
+      .i_cg_rsp_valid (i_cg_rsp_valid),
+      .i_cg_rsp_ratio (i_cg_rsp_ratio),
+      .i_cg_rsp_error (i_cg_rsp_error),
+      .o_nominal_vid  (nominal_vid),
+      .o_status       (dvfs_status),
+      .o_active       (dvfs_active),
+      .o_fault_set    (dvfs_fault_set),
+      .o_stray_count  (stray_count),
+      .o_stray_event  (stray_event)
+  );
+
+  // ------------------------------------------------------------------
+  // Registers
+
+  wk_regs #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_regs (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_psel          (i_psel),
+      .i_penable       (i_penable),
+      .i_pwrite        (i_pwrite),
+      .i_paddr         (i_paddr),
+      .i_pwdata        (i_pwdata),
+      .i_pstrb         (i_pstrb),
+      .o_prdata        (o_prdata),
+      .o_pready        (o_pready),
+      .o_pslverr       (o_pslverr),
+      .o_irq           (o_irq),
+      .i_period_strobe (period_strobe),
+      .i_timestamp     (timestamp),
+      .i_therm_trip    (therm_trip_sync),
+      .o_site_cfg      (site_cfg),
+      .o_fault_cfg     (fault_cfg),
+      .i_site_level    (site_level),
+      .i_cal_sample    (cal_sample),
+      .i_site_fault    (site_fault),
+      .i_miss_set      (miss_set),
+      .i_stuck_set     (stuck_set),
+      .i_fault_enter   (fault_enter),
+      .o_site_mask     (site_mask),
+      .o_droop_cfg     (droop_cfg),
+      .i_domain_level  (domain_level),
+      .i_escalate      (escalate),
+      .o_budget_ceil   (budget_ceil),
+      .o_boost_quantum (boost_quantum),
+      .o_core_min      (core_min),
+      .o_core_weight   (core_weight),
+      .i_core_grant    (o_core_grant),
+      .i_domain_target (domain_target),
+      .i_domain_req    (domain_req),
+      .i_alloc_done    (alloc_done),
+      .i_grant_sum     (grant_sum),
+      .i_alloc_budget  (alloc_budget),
+      .i_scaled        (alloc_scaled),
+      .i_alloc_cycles  (alloc_cycles),
+      .o_dvfs_cfg      (dvfs_cfg),
+      .o_vf            (vf),
+      .o_vf_pending    (vf_pending),
+      .o_fault_clear   (fault_clear),
+      .o_stray_clear   (stray_clear),
+      .i_dvfs_status   (dvfs_status),
+      .i_dvfs_active   (dvfs_active),
+      .i_dvfs_fault_set(dvfs_fault_set),
+      .i_stray_count   (stray_count)
+  );
+
+  // ------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  // Allocation starts in the cycle after each strobe
+  property p_alloc_after_strobe;
+    @(posedge i_clk) disable iff (!i_rst_n) period_strobe |=> alloc_start_r;
+  endproperty
+  a_alloc_after_strobe :
+  assert property (p_alloc_after_strobe);
+
+  // Active VF table holds while any command is outstanding
+  property p_vf_stable_when_busy;
+    @(posedge i_clk) disable iff (!i_rst_n) dvfs_active && !vf_pending |=> $stable(
+        vf
+    );
+  endproperty
+  a_vf_stable_when_busy :
+  assert property (p_vf_stable_when_busy);
+
+  // Granted sum never exceeds the budget of its pass
+  property p_grant_within_budget;
+    @(posedge i_clk) disable iff (!i_rst_n) alloc_done |=> (grant_sum <= alloc_budget);
+  endproperty
+  a_grant_within_budget :
+  assert property (p_grant_within_budget);
+
+  // Control outputs are known out of reset
+  property p_outputs_known;
+    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+        {
+          o_pready,
+          o_pslverr,
+          o_irq,
+          o_vr_cmd_valid,
+          o_cg_cmd_valid,
+          o_clk_stretch,
+          o_core_throttle,
+          o_core_boost_ack
+        }
+    );
+  endproperty
+  a_outputs_known :
+  assert property (p_outputs_known);
+`endif
+
+endmodule
