@@ -26,6 +26,12 @@ void Checks::note_table(const VfTable& next, const Plants& plants) {
 void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirror) {
   char text[240];
 
+  // Outputs mean nothing before the first reset edge
+  if (!seen_reset_) {
+    seen_reset_ = !s.rst_n;
+    return;
+  }
+
   // Physical ratio within what the physical voltage supports
   if (check_vf && table) {
     for (int d = 0; d < kNumDomains; ++d) {
@@ -92,7 +98,7 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
   // Command handshakes
   if (check_handshake) {
     for (int d = 0; d < kNumDomains; ++d) {
-      if (s.vr_cmd_valid[d] && s.cg_cmd_valid[d]) {
+      if (s.rst_n && s.vr_cmd_valid[d] && s.cg_cmd_valid[d]) {
         std::snprintf(text, sizeof text, "domain %d has regulator and clock commands valid at once",
                       d);
         fail(s, text);

@@ -36,6 +36,7 @@ class Checks {
  private:
   void fail(const PortSample& s, const std::string& text);
 
+  bool seen_reset_ = false;
   bool have_prev_ = false;
   PortSample prev_;
   std::array<bool, kNumDomains> excused_{};

@@ -242,9 +242,10 @@ void Plants::drive(std::mt19937_64& rng, PortSample& s, int64_t dut_cycle) {
 }
 
 void Plants::tick(std::mt19937_64& rng, const PortSample& s) {
+  // Nothing transfers while the block is in reset
   for (int d = 0; d < kNumDomains; ++d) {
-    vr[d].tick(rng, s.vr_cmd_valid[d], s.vr_cmd_vid[d], s.vr_cmd_ready[d]);
-    cg[d].tick(rng, s.cg_cmd_valid[d], s.cg_cmd_ratio[d], s.cg_cmd_ready[d]);
+    vr[d].tick(rng, s.rst_n && s.vr_cmd_valid[d], s.vr_cmd_vid[d], s.vr_cmd_ready[d]);
+    cg[d].tick(rng, s.rst_n && s.cg_cmd_valid[d], s.cg_cmd_ratio[d], s.cg_cmd_ready[d]);
   }
 }
 

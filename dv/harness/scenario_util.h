@@ -124,4 +124,61 @@ struct CommandLog {
   }
 };
 
+// Table, budget and requests, then enable; returns after the apply strobe
+struct Bringup {
+  VfTable table = standard_table();
+  uint32_t budget = 200000;
+  int level = 0;
+  bool enable = true;
+  uint32_t accept_timeout = 0;
+  uint32_t response_timeout = 0;
+};
+
+inline void bring_up(Context& ctx, const Bringup& b) {
+  for (int d = 0; d < kNumDomains; ++d) ctx.plants.set_domain(d, b.table[0].vid, b.table[0].ratio);
+  for (int c = 0; c < kNumCores; ++c) ctx.plants.req_level[c] = static_cast<uint8_t>(b.level);
+  ctx.write_ok(WK_PCU_DVFS_BOOT_VID, b.table[0].vid);
+  set_timeouts(ctx, b.accept_timeout, b.response_timeout);
+  program_vf(ctx, b.table);
+  program_alloc(ctx, b.budget, 0, {}, {});
+  if (b.enable) set_dvfs_enable(ctx, true);
+  ctx.wait_strobe();
+}
+
+inline std::vector<int> all_levels(int level) { return std::vector<int>(kNumDomains, level); }
+
+// Complete an APB write exactly at the edge that ends DUT cycle `when`
+inline ApbResult write_at(Context& ctx, int64_t when, uint16_t addr, uint32_t data) {
+  while (ctx.dut_cycle() < when - 2) ctx.step();
+  if (ctx.dut_cycle() != when - 2 || ctx.apb.busy()) {
+    ctx.fail("cannot place a write at DUT cycle %lld", static_cast<long long>(when));
+  }
+  ApbResult out;
+  bool done = false;
+  ApbOp op;
+  op.write = true;
+  op.addr = addr;
+  op.data = data;
+  op.done = [&](const ApbResult& result) {
+    out = result;
+    done = true;
+  };
+  ctx.apb.push(op);
+  while (!done) ctx.step();
+  if (out.dut_cycle != when) {
+    ctx.fail("write meant for DUT cycle %lld completed in %lld", static_cast<long long>(when),
+             static_cast<long long>(out.dut_cycle));
+  }
+  return out;
+}
+
+// Poll a register until (value & mask) == want
+inline bool poll(Context& ctx, uint16_t addr, uint32_t mask, uint32_t want, uint64_t max_cycles) {
+  const uint64_t end = ctx.cycle() + max_cycles;
+  while (ctx.cycle() < end) {
+    if ((ctx.read(addr) & mask) == want) return true;
+  }
+  return false;
+}
+
 }  // namespace wk
