@@ -161,7 +161,7 @@ module wk_alloc
     end
   end
 
-  // Per-core lanes
+  // Build one search lane per core
   for (genvar core = 0; core < NUM_CORES; core++) begin : g_core
     assign demand[core] = power_r[dom_req_r[core_domain(core, NUM_CORES)]];
 
@@ -189,7 +189,7 @@ module wk_alloc
     );
   end
 
-  // Shared adder tree
+  // Sum every lane in the shared tree
   wk_alloc_tree #(
       .NUM_LEAVES      (NUM_CORES),
       .LEAF_W          (ACC_W),
@@ -220,7 +220,7 @@ module wk_alloc
     end
   end
 
-  // Boost walk
+  // Walk the cores once for boost admission
   assign walk_hit   = |(walk_ptr_r & boost_req_r);
   assign walk_diff  = {1'b0, headroom_r} - (BUDGET_W + 1)'(quantum_r);
   assign walk_admit = walk_hit && !walk_diff[BUDGET_W];
@@ -240,7 +240,7 @@ module wk_alloc
     end
   end
 
-  // Domain sums and the total, boosts included
+  // Capture the domain sums and the total, boosts included
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_DOMAIN_SUM) && sum_ready) begin
       grant_sum_r <= tree_sum[BUDGET_W-1:0];
@@ -280,7 +280,7 @@ module wk_alloc
     end
   end
 
-  // Pass sequence
+  // Sequence the pass
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r     <= ST_IDLE;
@@ -370,7 +370,7 @@ module wk_alloc
     end
   end
 
-  // Results
+  // Register the results together
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_core_grant     <= '0;
@@ -421,6 +421,10 @@ module wk_alloc
   a_grant_sum_reg :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant_sum <= o_budget);
 
+  a_fill_sum :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((state_r == ST_GRANT_SUM) && sum_ready) |-> (tree_sum <= SUM_W'(budget_r)));
+
   a_done_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
 
@@ -429,9 +433,13 @@ module wk_alloc
 
   for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_empty_check
     if (domain_cores(domain, NUM_CORES) == 0) begin : g_empty
-      a_empty_domain :
+      a_empty_grants :
       assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (dom_sum_r[domain] == '0 || state_r != ST_TARGET) && o_domain_target[domain] == '0 && o_domain_req[domain] == '0);
+          (state_r == ST_TARGET) |-> (dom_sum_r[domain] == '0));
+
+      a_empty_levels :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+          (o_domain_target[domain] == '0) && (o_domain_req[domain] == '0));
     end
   end
 `endif
