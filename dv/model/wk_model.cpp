@@ -98,6 +98,7 @@ void Model::reset_state() {
   timestamp_high_ = 0;
   thermal_.fill(false);
   irq_out_ = false;
+  period_unsure_ = false;
 
   budget_shadow_ = budget_active_ = 0;
   quantum_shadow_ = quantum_active_ = 0;
@@ -176,7 +177,10 @@ void Model::observe_pass(const PortSample& s) {
     } else if (previous > pass_.strobe_edge + kPassBound) {
       if (pass_.visible)
         error(s.cycle, "pass results not seen within " + std::to_string(kPassBound) + " cycles of the strobe");
+      // The end of a pass the outputs do not show is unknown, so a clear in its window leaves PERIOD open
+      const bool cleared = pass_.period_cleared;
       commit_pass(previous, false, s.cycle);
+      if (cleared) period_unsure_ = true;
     }
     return;
   }
@@ -333,6 +337,11 @@ void Model::compare_outputs(const PortSample& s) {
   if (seen != (r.value & r.mask)) {
     if (r.has_alternative && seen == (r.alternative & r.mask)) {
       if (r.alternative_is_pass && pass_.pending) commit_pass(edge_ - 1, false, s.cycle);
+      if (r.alternative_is_period) {
+        irq_status_ = static_cast<uint8_t>((irq_status_ & ~kIrqPeriod) | (r.alternative & kIrqPeriod));
+        period_unsure_ = false;
+        irq_out_ = (irq_status_ & irq_enable_) != 0;
+      }
     } else {
       error(s.cycle, "prdata " + hex(s.prdata) + ", expected " + hex(r.value) + " under mask " + hex(r.mask) +
                          (r.has_alternative ? " or " + hex(r.alternative) : std::string()) + " (address " +
@@ -340,7 +349,12 @@ void Model::compare_outputs(const PortSample& s) {
     }
   }
 
-  // Interrupt
+  // Interrupt, settling an open PERIOD bit when it decides the level
+  if (period_unsure_ && (irq_enable_ & kIrqPeriod) && (irq_status_ & irq_enable_ & ~kIrqPeriod) == 0) {
+    irq_status_ = static_cast<uint8_t>((irq_status_ & ~kIrqPeriod) | (s.irq ? kIrqPeriod : 0));
+    irq_out_ = s.irq;
+    period_unsure_ = false;
+  }
   if (s.irq != irq_out_) {
     const bool period_unsure = pass_.pending && !pass_.visible && (irq_enable_ & kIrqPeriod);
     if (period_unsure && s.irq && !irq_out_) {
@@ -477,28 +491,55 @@ void Model::step_domains() {
   }
 }
 
-// Sensor front ends: level stage, calibration stage, input register
+// Sensor front ends: level stage, calibration stage, input register with the fault counts
 void Model::step_sites(const PortSample& s) {
   for (int site = 0; site < kNumSites; ++site) {
     Site& t = sites_[site];
     const Prepared& p = prepared_[site];
     const uint32_t bit = 1u << site;
 
-    // Fault counts and comparators
+    // Comparators, with the fault state this sample left behind
     if (!p.config.enable) {
-      t.miss = t.same = t.good = 0;
-      t.fault = false;
       t.flag[0] = t.flag[1] = false;
       t.level = 0;
       if (t.cal_valid) t.last_cal_unsure = true;
     } else {
-      const bool valid = t.cal_valid;
-      if (valid) {
-        t.miss = 0;
-        t.same = t.cal_code == t.last_code ? saturate_count(t.same) : 0;
-        t.last_code = t.cal_code;
+      if (t.cal_valid) {
         t.last_cal = static_cast<uint16_t>(std::clamp<int64_t>(t.cal, 0, 4095));
         t.last_cal_unsure = false;
+      }
+      if (t.cal_fault) {
+        t.flag[0] = t.flag[1] = false;
+      } else if (t.cal_valid) {
+        const int32_t reference = 16 * static_cast<int32_t>(p.nominal);
+        for (int k = 0; k < 2; ++k) {
+          const int64_t trip = std::max<int32_t>(0, reference - p.config.thresh[k]);
+          const int64_t release = trip + p.config.hyst[k];
+          if (!t.flag[k] && t.cal < trip) t.flag[k] = true;
+          else if (t.flag[k] && t.cal >= release) t.flag[k] = false;
+        }
+      }
+      t.level = t.flag[1] ? 2 : (t.flag[0] ? 1 : 0);
+    }
+
+    // Calibration
+    const int64_t gain = p.config.gain;
+    const int64_t full = static_cast<int64_t>(t.in_code) * gain + 2048 - static_cast<int64_t>(p.config.offset) * gain;
+    t.cal = floor_div_4096(full);
+    t.cal_valid = t.in_valid;
+    t.cal_fault = t.in_fault;
+
+    // Fault counts of the sample on the port
+    const uint16_t code = s.sense_code[site] & 0x3FF;
+    const bool valid = s.sense_valid[site];
+    if (!p.config.enable) {
+      t.miss = t.same = t.good = 0;
+      t.fault = false;
+    } else {
+      if (valid) {
+        t.miss = 0;
+        t.same = code == t.last_code ? saturate_count(t.same) : 0;
+        t.last_code = code;
       } else {
         t.miss = saturate_count(t.miss);
       }
@@ -522,31 +563,12 @@ void Model::step_sites(const PortSample& s) {
       if (missing) miss_events_ |= bit;
       if (stuck) stuck_events_ |= bit;
       if (t.fault && !was_fault) irq_events_ |= kIrqSenseFault;
-
-      if (t.fault) {
-        t.flag[0] = t.flag[1] = false;
-      } else if (valid) {
-        const int32_t reference = 16 * static_cast<int32_t>(p.nominal);
-        for (int k = 0; k < 2; ++k) {
-          const int64_t trip = std::max<int32_t>(0, reference - p.config.thresh[k]);
-          const int64_t release = trip + p.config.hyst[k];
-          if (!t.flag[k] && t.cal < trip) t.flag[k] = true;
-          else if (t.flag[k] && t.cal >= release) t.flag[k] = false;
-        }
-      }
-      t.level = t.flag[1] ? 2 : (t.flag[0] ? 1 : 0);
     }
 
-    // Calibration
-    const int64_t gain = p.config.gain;
-    const int64_t full = static_cast<int64_t>(t.in_code) * gain + 2048 - static_cast<int64_t>(p.config.offset) * gain;
-    t.cal = floor_div_4096(full);
-    t.cal_code = t.in_code;
-    t.cal_valid = t.in_valid;
-
     // Input register
-    t.in_code = s.sense_code[site] & 0x3FF;
-    t.in_valid = s.sense_valid[site];
+    t.in_code = code;
+    t.in_valid = valid;
+    t.in_fault = t.fault;
   }
 }
 
@@ -717,6 +739,7 @@ void Model::start_pass(const PortSample& s) {
   pass_.pending = true;
   pass_.strobe_edge = edge_ - 1;
   pass_.visible = false;
+  pass_.period_cleared = false;
   for (int core = 0; core < kNumCores; ++core)
     if (next.grant[core] != result_.grant[core] || next.boost_ack[core] != result_.boost_ack[core])
       pass_.visible = true;
@@ -815,7 +838,13 @@ void Model::apply_write(uint16_t address, uint32_t data) {
   const uint16_t offset = address & 0xFFF;
   switch (region) {
     case 0x0:
-      if (offset == 0x008) irq_status_ &= ~(data & 0xF);
+      if (offset == 0x008) {
+        irq_status_ &= ~(data & 0xF);
+        if (data & kIrqPeriod) {
+          period_unsure_ = false;
+          if (pass_.pending && !pass_.visible) pass_.period_cleared = true;
+        }
+      }
       if (offset == 0x00C) irq_enable_ = data & 0xF;
       if (offset == 0x010 && (data & 2)) loop_pending_ = true;
       break;
@@ -929,6 +958,13 @@ Model::ReadPrediction Model::predict_read(uint16_t address) const {
       r.alternative = alternative;
       r.alternative_is_pass = true;
     }
+  }
+
+  if (address == 0x0008 && period_unsure_) {
+    r.has_alternative = true;
+    r.alternative = r.value ^ kIrqPeriod;
+    r.alternative_is_pass = false;
+    r.alternative_is_period = true;
   }
 
   // Stray counter: one per response, or one per cycle with any

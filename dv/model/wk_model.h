@@ -71,9 +71,10 @@ class Model {
   struct Site {
     uint16_t in_code = 0;
     bool in_valid = false;
+    bool in_fault = false;
     int64_t cal = 0;
-    uint16_t cal_code = 0;
     bool cal_valid = false;
+    bool cal_fault = false;
     bool flag[2] = {false, false};
     int level = 0;
     uint32_t miss = 0;
@@ -154,6 +155,7 @@ class Model {
     bool pending = false;
     bool visible = false;
     uint64_t strobe_edge = 0;
+    bool period_cleared = false;
     Results next;
   };
 
@@ -164,6 +166,7 @@ class Model {
     bool has_alternative = false;
     uint32_t alternative = 0;
     bool alternative_is_pass = false;
+    bool alternative_is_period = false;
   };
 
   // Edge steps
@@ -228,6 +231,7 @@ class Model {
   uint32_t timestamp_high_ = 0;
   std::array<bool, 3> thermal_{};
   bool irq_out_ = false;
+  bool period_unsure_ = false;
 
   // Allocation registers
   uint32_t budget_shadow_ = 0, budget_active_ = 0;

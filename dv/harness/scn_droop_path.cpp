@@ -1,0 +1,876 @@
+// First-droop path scenarios
+#include <algorithm>
+#include <array>
+#include <map>
+#include <memory>
+
+#include "scenario_util.h"
+
+namespace {
+
+using namespace wk;
+
+constexpr int kOffset = -640;
+constexpr uint32_t kGain = 0x2800;
+constexpr int kBootVid = 150;
+constexpr int kBoundCycles = 5;
+
+int64_t cal_of(int code, int offset = kOffset, uint32_t gain = kGain) {
+  const int64_t full = int64_t(code) * gain + 2048 - int64_t(offset) * gain;
+  return full >= 0 ? full / 4096 : -((-full + 4095) / 4096);
+}
+
+// Largest code that reads below a calibrated point
+int code_below(int64_t point, int offset = kOffset, uint32_t gain = kGain) {
+  for (int code = 1023; code >= 0; --code)
+    if (cal_of(code, offset, gain) < point) return code;
+  return 0;
+}
+
+// Smallest code that reads at or above a calibrated point
+int code_at_or_above(int64_t point, int offset = kOffset, uint32_t gain = kGain) {
+  for (int code = 0; code < 1024; ++code)
+    if (cal_of(code, offset, gain) >= point) return code;
+  return 1023;
+}
+
+struct SiteSetup {
+  int home = 0;
+  uint8_t mask = 1;
+  uint16_t thresh1 = 80;
+  uint16_t thresh2 = 160;
+  uint16_t hyst1 = 32;
+  uint16_t hyst2 = 32;
+  int offset = kOffset;
+  uint32_t gain = kGain;
+  bool enable = true;
+};
+
+void program_site(Context& ctx, int site, const SiteSetup& c) {
+  ctx.write_ok(WK_PCU_SITE_CAL(site), (uint32_t(c.offset) & WK_PCU_SITE_CAL_OFFSET_MASK) |
+                                          (c.gain << WK_PCU_SITE_CAL_GAIN_SHIFT));
+  ctx.write_ok(WK_PCU_SITE_THRESH(site), c.thresh1 | (uint32_t(c.thresh2) << WK_PCU_SITE_THRESH2_SHIFT));
+  ctx.write_ok(WK_PCU_SITE_HYST(site), c.hyst1 | (uint32_t(c.hyst2) << WK_PCU_SITE_HYST2_SHIFT));
+  ctx.write_ok(WK_PCU_SITE_MASK(site), c.mask);
+  ctx.write_ok(WK_PCU_SITE_CTRL(site),
+               (c.enable ? WK_PCU_SITE_CTRL_ENABLE : 0) | (uint32_t(c.home) << WK_PCU_SITE_CTRL_HOME_SHIFT));
+}
+
+void program_times(Context& ctx, int esc, int hold) {
+  ctx.write_ok(WK_PCU_DROOP_ESC_TIME, esc);
+  ctx.write_ok(WK_PCU_DROOP_HOLD_TIME, hold);
+}
+
+// Sensor codes driven by the scenario in place of the PDN
+struct Sensors {
+  std::vector<uint16_t> code;
+  std::vector<bool> valid;
+
+  // Crossings whose throttle latency is being measured
+  struct Crossing {
+    int level;
+    uint8_t domains;
+    int64_t sampled = -1;
+  };
+  std::vector<Crossing> armed;
+  std::vector<Crossing> open;
+  std::map<int64_t, uint64_t> histogram;
+  int64_t worst = 0;
+  uint64_t late = 0;
+
+  Sensors() : code(kNumSites, 320), valid(kNumSites, true) {}
+
+  void cross(int site, int new_code, int level, uint8_t domains) {
+    code[site] = static_cast<uint16_t>(new_code);
+    armed.push_back({level, domains, -1});
+  }
+
+  bool reached(const PortSample& s, const Crossing& c) const {
+    for (int core = 0; core < kNumCores; ++core)
+      if (((c.domains >> domain_of_core(core)) & 1) && s.core_throttle[core] < c.level) return false;
+    return true;
+  }
+
+  void before(PortSample& s) {
+    for (int site = 0; site < kNumSites; ++site) {
+      s.sense_code[site] = code[site];
+      s.sense_valid[site] = valid[site];
+    }
+    for (Crossing& c : armed) {
+      c.sampled = static_cast<int64_t>(s.cycle);
+      open.push_back(c);
+    }
+    armed.clear();
+  }
+
+  void after(const PortSample& s) {
+    for (size_t i = 0; i < open.size();) {
+      const int64_t latency = static_cast<int64_t>(s.cycle) - open[i].sampled;
+      if (latency > 0 && (reached(s, open[i]) || latency > 3 * kBoundCycles)) {
+        if (!reached(s, open[i])) ++late;
+        histogram[reached(s, open[i]) ? latency : -1] += 1;
+        worst = std::max(worst, latency);
+        open.erase(open.begin() + static_cast<long>(i));
+      } else {
+        ++i;
+      }
+    }
+  }
+};
+
+std::shared_ptr<Sensors> attach_sensors(Context& ctx) {
+  auto sensors = std::make_shared<Sensors>();
+  ctx.before_edge.push_back([sensors](PortSample& s) { sensors->before(s); });
+  ctx.after_edge.push_back([sensors](const PortSample& s) { sensors->after(s); });
+  return sensors;
+}
+
+void report_latency(Context& ctx, const Sensors& sensors) {
+  uint64_t total = 0;
+  for (const auto& entry : sensors.histogram) total += entry.second;
+  ctx.info("throttle latency over %llu crossings, in edges counting the sampling edge:",
+           static_cast<unsigned long long>(total));
+  for (const auto& entry : sensors.histogram) {
+    if (entry.first < 0) {
+      ctx.info("  not reached within %d edges: %llu", 3 * kBoundCycles,
+               static_cast<unsigned long long>(entry.second));
+    } else {
+      ctx.info("  %lld edges: %llu", static_cast<long long>(entry.first),
+               static_cast<unsigned long long>(entry.second));
+    }
+  }
+  ctx.check(total > 0, "no crossing was measured");
+  ctx.check(sensors.late == 0 && sensors.worst <= kBoundCycles,
+            "throttle latency %lld edges exceeds the bound of %d (%llu crossings not reached)",
+            static_cast<long long>(sensors.worst), kBoundCycles, static_cast<unsigned long long>(sensors.late));
+}
+
+// Every core of each masked domain at the level, every other core at 0
+void expect_levels(Context& ctx, const std::array<int, kNumDomains>& level, const char* what) {
+  const PortSample& s = ctx.last();
+  for (int core = 0; core < kNumCores; ++core) {
+    const int d = domain_of_core(core);
+    if (s.core_throttle[core] != level[d]) {
+      ctx.check(false, "%s: core %d throttle %d, expected %d", what, core, s.core_throttle[core], level[d]);
+      break;
+    }
+  }
+  for (int d = 0; d < kNumDomains; ++d) {
+    ctx.check(s.clk_stretch[d] == (level[d] >= 2), "%s: domain %d stretch %d with level %d", what, d,
+              int(s.clk_stretch[d]), level[d]);
+  }
+}
+
+std::array<int, kNumDomains> levels_from(uint8_t mask, int level) {
+  std::array<int, kNumDomains> out{};
+  for (int d = 0; d < kNumDomains; ++d) out[d] = ((mask >> d) & 1) ? level : 0;
+  return out;
+}
+
+// Above every release point the scenarios program
+int quiet_code() { return code_at_or_above(16 * kBootVid + 64); }
+
+void common_setup(Context& ctx) {
+  ctx.write_ok(WK_PCU_DVFS_BOOT_VID, kBootVid);
+}
+
+void check_model(Context& ctx, const char* stage) {
+  ctx.info("%s: model errors %d", stage, ctx.model.errors());
+}
+
+// Level history of one domain taken from core throttles
+struct LevelTrace {
+  int domain = 0;
+  int core = 0;
+  int last = 0;
+  std::vector<std::pair<uint64_t, int>> changes;
+};
+
+std::shared_ptr<LevelTrace> attach_trace(Context& ctx, int domain) {
+  auto trace = std::make_shared<LevelTrace>();
+  trace->domain = domain;
+  for (int core = 0; core < kNumCores; ++core)
+    if (domain_of_core(core) == domain) {
+      trace->core = core;
+      break;
+    }
+  ctx.after_edge.push_back([trace](const PortSample& s) {
+    const int level = s.core_throttle[trace->core];
+    if (level != trace->last) {
+      trace->changes.push_back({s.cycle, level});
+      trace->last = level;
+    }
+  });
+  return trace;
+}
+
+int first_core_domain() { return domain_of_core(0); }
+
+}  // namespace
+
+WK_SCENARIO(droop_sites, "every site and both comparators reach the throttle of their masked domains", 400000) {
+  common_setup(ctx);
+  program_times(ctx, 0, 4);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = quiet_code();
+  const int64_t reference = 16 * kBootVid;
+
+  // Program every site, some with two domains in their mask
+  std::vector<SiteSetup> setup(kNumSites);
+  for (int site = 0; site < kNumSites; ++site) {
+    setup[site].home = site % kNumDomains;
+    setup[site].mask = static_cast<uint8_t>(1u << (site % kNumDomains));
+    if (site % 3 == 1) setup[site].mask |= static_cast<uint8_t>(1u << ((site + 3) % kNumDomains));
+    sensors->code[site] = static_cast<uint16_t>(quiet);
+    program_site(ctx, site, setup[site]);
+  }
+  ctx.step(16);
+  expect_levels(ctx, levels_from(0, 0), "quiet");
+
+  for (int site = 0; site < kNumSites; ++site) {
+    const SiteSetup& c = setup[site];
+    for (int comparator = 1; comparator <= 2; ++comparator) {
+      const int64_t trip = reference - (comparator == 1 ? c.thresh1 : c.thresh2);
+      const int code = code_below(trip);
+      ctx.info("site %d comparator %d: code %d (calibrated %lld, trip point %lld), mask 0x%02x", site,
+               comparator, code, static_cast<long long>(cal_of(code)), static_cast<long long>(trip), c.mask);
+      sensors->cross(site, code, comparator, c.mask);
+      ctx.step(8);
+      expect_levels(ctx, levels_from(c.mask, comparator), "crossing");
+      const uint32_t status = ctx.read(WK_PCU_SITE_STATUS(site));
+      ctx.check(int(status & WK_PCU_SITE_STATUS_LEVEL_MASK) == comparator, "site %d SITE_STATUS level %u, expected %d",
+                site, status & WK_PCU_SITE_STATUS_LEVEL_MASK, comparator);
+      const uint32_t levels = ctx.read(WK_PCU_DROOP_LEVEL);
+      for (int d = 0; d < kNumDomains; ++d) {
+        const int expected = ((c.mask >> d) & 1) ? comparator : 0;
+        ctx.check(int((levels >> (2 * d)) & 3) == expected, "DROOP_LEVEL domain %d reads %u, expected %d", d,
+                  (levels >> (2 * d)) & 3, expected);
+      }
+
+      // Release through the hold time
+      sensors->code[site] = static_cast<uint16_t>(quiet);
+      ctx.step(24);
+      expect_levels(ctx, levels_from(0, 0), "released");
+    }
+  }
+  report_latency(ctx, *sensors);
+  check_model(ctx, "droop_sites");
+}
+
+WK_SCENARIO(droop_hysteresis, "trip and release points of both comparators, measured by code sweeps", 400000) {
+  common_setup(ctx);
+  program_times(ctx, 0, 0);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = quiet_code();
+  const int64_t reference = 16 * kBootVid;
+  const int home = 0;
+  const uint8_t mask = 1u << first_core_domain();
+
+  struct Case {
+    int comparator;
+    uint16_t thresh;
+    uint16_t hyst;
+    int offset;
+    uint32_t gain;
+  };
+  const Case cases[] = {
+      {1, 80, 40, kOffset, kGain},  {2, 160, 25, kOffset, kGain}, {1, 37, 0, kOffset, kGain},
+      {2, 300, 4095, kOffset, kGain}, {1, 4095, 3, 1023, 0x1000},
+  };
+
+  for (const Case& t : cases) {
+    SiteSetup c;
+    c.home = home;
+    c.mask = mask;
+    c.offset = t.offset;
+    c.gain = t.gain;
+    // The other comparator trips only on negative samples, its trip point being 0
+    c.thresh1 = t.comparator == 1 ? t.thresh : 4095;
+    c.thresh2 = t.comparator == 2 ? t.thresh : 4095;
+    c.hyst1 = t.comparator == 1 ? t.hyst : 0;
+    c.hyst2 = t.comparator == 2 ? t.hyst : 0;
+    const bool negative = t.offset > 0;
+    sensors->code[0] = static_cast<uint16_t>(negative ? 1023 : quiet);
+    program_site(ctx, 0, c);
+    ctx.step(12);
+
+    const int64_t trip = std::max<int64_t>(0, reference - t.thresh);
+    const int64_t release = trip + t.hyst;
+
+    // Sweep down until the throttle shows
+    int code = sensors->code[0];
+    int64_t tripped_at = -1;
+    while (code > 0) {
+      code -= 1;
+      sensors->code[0] = static_cast<uint16_t>(code);
+      ctx.step(8);
+      if (ctx.last().core_throttle[0] >= t.comparator) {
+        tripped_at = cal_of(code, t.offset, t.gain);
+        break;
+      }
+    }
+    // Sweep up until it releases
+    int64_t released_at = -1;
+    while (tripped_at >= 0 && code < 1023) {
+      code += 1;
+      sensors->code[0] = static_cast<uint16_t>(code);
+      ctx.step(8);
+      if (ctx.last().core_throttle[0] == 0) {
+        released_at = cal_of(code, t.offset, t.gain);
+        break;
+      }
+    }
+    const int64_t expected_trip = cal_of(code_below(trip, t.offset, t.gain), t.offset, t.gain);
+    const int64_t expected_release =
+        release > cal_of(1023, t.offset, t.gain) ? -1 : cal_of(code_at_or_above(release, t.offset, t.gain), t.offset, t.gain);
+    ctx.info("comparator %d thresh %u hyst %u: tripped at calibrated %lld (trip point %lld), released at %lld "
+             "(release point %lld)",
+             t.comparator, t.thresh, t.hyst, static_cast<long long>(tripped_at), static_cast<long long>(trip),
+             static_cast<long long>(released_at), static_cast<long long>(release));
+    ctx.check(tripped_at == expected_trip, "comparator %d tripped at %lld, expected the first sample below %lld (%lld)",
+              t.comparator, static_cast<long long>(tripped_at), static_cast<long long>(trip),
+              static_cast<long long>(expected_trip));
+    ctx.check(released_at == expected_release, "comparator %d released at %lld, expected %lld", t.comparator,
+              static_cast<long long>(released_at), static_cast<long long>(expected_release));
+
+    // Inside the band the flag holds
+    if (t.hyst > 2 && release <= cal_of(1023, t.offset, t.gain)) {
+      sensors->code[0] = static_cast<uint16_t>(code_below(trip, t.offset, t.gain));
+      ctx.step(8);
+      sensors->code[0] = static_cast<uint16_t>(code_below(release, t.offset, t.gain));
+      ctx.step(200);
+      ctx.check(ctx.last().core_throttle[0] == t.comparator, "flag did not hold inside the hysteresis band");
+    }
+    sensors->code[0] = static_cast<uint16_t>(negative ? 1023 : quiet);
+    ctx.step(12);
+  }
+  check_model(ctx, "droop_hysteresis");
+}
+
+WK_SCENARIO(droop_escalation, "hold, escalation and release timing of a domain", 400000) {
+  common_setup(ctx);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = quiet_code();
+  const int64_t reference = 16 * kBootVid;
+  const int domain = first_core_domain();
+  SiteSetup c;
+  c.home = domain;
+  c.mask = static_cast<uint8_t>(1u << domain);
+  const int level1 = code_below(reference - c.thresh1);
+  const int level2 = code_below(reference - c.thresh2);
+  sensors->code[0] = static_cast<uint16_t>(quiet);
+  program_site(ctx, 0, c);
+  ctx.write_ok(WK_PCU_IRQ_ENABLE, WK_PCU_IRQ_DROOP_ESCALATE);
+  auto trace = attach_trace(ctx, domain);
+
+  auto intervals = [&](size_t from) {
+    std::vector<std::pair<int64_t, int>> out;
+    for (size_t i = from; i < trace->changes.size(); ++i) {
+      const int64_t gap = i == 0 ? 0 : int64_t(trace->changes[i].first) - int64_t(trace->changes[i - 1].first);
+      out.push_back({gap, trace->changes[i].second});
+    }
+    return out;
+  };
+  auto expect_steps = [&](size_t from, const std::vector<std::pair<int64_t, int>>& expected, const char* what) {
+    const auto seen = intervals(from);
+    std::string text;
+    for (const auto& step : seen) text += " " + std::to_string(step.second) + "(+" + std::to_string(step.first) + ")";
+    ctx.info("%s: level changes%s", what, text.c_str());
+    ctx.check(seen.size() == expected.size(), "%s: %zu level changes, expected %zu", what, seen.size(), expected.size());
+    for (size_t i = 0; i < std::min(seen.size(), expected.size()); ++i) {
+      ctx.check(seen[i].second == expected[i].second, "%s: change %zu to level %d, expected %d", what, i,
+                seen[i].second, expected[i].second);
+      if (expected[i].first >= 0)
+        ctx.check(seen[i].first == expected[i].first, "%s: change %zu after %lld cycles, expected %lld", what, i,
+                  static_cast<long long>(seen[i].first), static_cast<long long>(expected[i].first));
+    }
+  };
+
+  // Steady level 2 with escalation 20 and hold 20 must settle at 3
+  program_times(ctx, 20, 20);
+  ctx.step(8);
+  size_t mark = trace->changes.size();
+  sensors->code[0] = static_cast<uint16_t>(level2);
+  ctx.step(3000);
+  expect_steps(mark, {{-1, 2}, {20, 3}}, "steady level 2, escalation 20, hold 20");
+  ctx.check(ctx.last().irq, "o_irq is low after escalation to level 3 with DROOP_ESCALATE enabled");
+  ctx.check(ctx.read(WK_PCU_DROOP_ESC_STATUS) == (1u << domain), "DROOP_ESC_STATUS does not show the domain");
+  ctx.check((ctx.read(WK_PCU_IRQ_STATUS) & WK_PCU_IRQ_DROOP_ESCALATE) != 0, "IRQ_STATUS.DROOP_ESCALATE clear");
+
+  // Input at level 1: release below the base, then escalate again from 1
+  mark = trace->changes.size();
+  sensors->code[0] = static_cast<uint16_t>(level1);
+  ctx.step(200);
+  expect_steps(mark, {{-1, 2}, {20, 1}, {20, 2}, {20, 3}}, "input falls to level 1");
+
+  // Input at 0: one step per hold time
+  mark = trace->changes.size();
+  sensors->code[0] = static_cast<uint16_t>(quiet);
+  ctx.step(200);
+  expect_steps(mark, {{-1, 2}, {20, 1}, {20, 0}}, "input falls to 0");
+
+  // Clear the status, then escalation off: a steady level 1 holds
+  ctx.write_ok(WK_PCU_DROOP_ESC_STATUS, 0xFF);
+  ctx.write_ok(WK_PCU_IRQ_STATUS, WK_PCU_IRQ_DROOP_ESCALATE);
+  ctx.step(2);
+  ctx.check(!ctx.last().irq, "o_irq still high after the status was cleared");
+  program_times(ctx, 0, 0);
+  mark = trace->changes.size();
+  sensors->code[0] = static_cast<uint16_t>(level1);
+  ctx.step(1000);
+  sensors->code[0] = static_cast<uint16_t>(quiet);
+  ctx.step(20);
+  expect_steps(mark, {{-1, 1}, {1000, 0}}, "escalation 0, hold 0");
+
+  // Short escalation and long hold, with level 2 pulses shorter than the hold
+  program_times(ctx, 5, 100);
+  mark = trace->changes.size();
+  for (int pulse = 0; pulse < 4; ++pulse) {
+    sensors->code[0] = static_cast<uint16_t>(level2);
+    ctx.step(3);
+    sensors->code[0] = static_cast<uint16_t>(quiet);
+    ctx.step(40);
+  }
+  ctx.step(400);
+  ctx.info("pulsed level 2 with escalation 5 and hold 100: %zu level changes", trace->changes.size() - mark);
+  ctx.check(trace->last == 0, "domain did not return to 0 after the pulses");
+  check_model(ctx, "droop_escalation");
+}
+
+WK_SCENARIO(droop_conflict, "sites with overlapping masks resolve to the highest level", 400000) {
+  if (kNumSites < 2) ctx.fail("droop_conflict needs at least two sites, this build has %d", kNumSites);
+  common_setup(ctx);
+  program_times(ctx, 0, 6);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = quiet_code();
+  const int64_t reference = 16 * kBootVid;
+  const int64_t trip1 = reference - 80;
+  const int64_t trip2 = reference - 160;
+
+  SiteSetup a;
+  a.home = 0;
+  a.mask = 0x03;
+  SiteSetup b;
+  b.home = 1;
+  b.mask = 0x06;
+  for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
+  program_site(ctx, 0, a);
+  program_site(ctx, 1, b);
+  ctx.step(10);
+
+  // Site 0 light, site 1 heavy: the shared domain takes heavy
+  sensors->cross(0, code_below(trip1), 1, 0x01);
+  sensors->cross(1, code_below(trip2), 2, 0x06);
+  ctx.step(10);
+  expect_levels(ctx, {1, 2, 2, 0, 0, 0, 0, 0}, "light and heavy");
+
+  // Heavy site releases: the shared domain falls to light after the hold
+  sensors->code[1] = static_cast<uint16_t>(quiet);
+  ctx.step(30);
+  expect_levels(ctx, {1, 1, 0, 0, 0, 0, 0, 0}, "heavy released");
+
+  // Swap: site 0 heavy on top of a light domain
+  sensors->cross(0, code_below(trip2), 2, 0x03);
+  sensors->cross(1, code_below(trip1), 1, 0x06);
+  ctx.step(10);
+  expect_levels(ctx, {2, 2, 1, 0, 0, 0, 0, 0}, "swapped");
+  sensors->code[0] = sensors->code[1] = static_cast<uint16_t>(quiet);
+  ctx.step(40);
+  expect_levels(ctx, {0, 0, 0, 0, 0, 0, 0, 0}, "both released");
+
+  // Every site on one domain, each at its own level in turn
+  const int shared = kNumDomains - 1;
+  for (int site = 0; site < kNumSites; ++site) {
+    SiteSetup c;
+    c.home = site % kNumDomains;
+    c.mask = static_cast<uint8_t>((1u << shared) | (1u << (site % kNumDomains)));
+    program_site(ctx, site, c);
+  }
+  ctx.step(10);
+  for (int round = 0; round < 40; ++round) {
+    std::array<int, kNumDomains> expected{};
+    int highest = 0;
+    for (int site = 0; site < kNumSites; ++site) {
+      const int level = static_cast<int>(ctx.rng() % 3);
+      sensors->code[site] =
+          static_cast<uint16_t>(level == 0 ? quiet : code_below(level == 1 ? trip1 : trip2));
+      highest = std::max(highest, level);
+    }
+    ctx.step(8);
+    for (int site = 0; site < kNumSites; ++site) {
+      const int d = site % kNumDomains;
+      const int level = sensors->code[site] == quiet ? 0 : (cal_of(sensors->code[site]) < trip2 ? 2 : 1);
+      expected[d] = std::max(expected[d], level);
+    }
+    expected[shared] = std::max(expected[shared], highest);
+    // Levels only fall through the hold, so check the rises only
+    const PortSample& s = ctx.last();
+    for (int core = 0; core < kNumCores; ++core)
+      ctx.check(s.core_throttle[core] >= expected[domain_of_core(core)], "round %d: core %d throttle %d below %d",
+                round, core, s.core_throttle[core], expected[domain_of_core(core)]);
+    for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
+    ctx.step(40);
+  }
+  report_latency(ctx, *sensors);
+  check_model(ctx, "droop_conflict");
+}
+
+WK_SCENARIO(droop_bound, "throttle latency of every crossing from a quiet supply, with a histogram", 2000000) {
+  common_setup(ctx);
+  program_times(ctx, 0, 0);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = quiet_code();
+  const int64_t reference = 16 * kBootVid;
+  std::vector<SiteSetup> setup(kNumSites);
+  for (int site = 0; site < kNumSites; ++site) {
+    setup[site].home = static_cast<int>(ctx.rng() % kNumDomains);
+    setup[site].mask = static_cast<uint8_t>(ctx.rng() & 0xFF);
+    if (setup[site].mask == 0) setup[site].mask = 1;
+    setup[site].thresh1 = static_cast<uint16_t>(20 + ctx.rng() % 200);
+    setup[site].thresh2 = static_cast<uint16_t>(setup[site].thresh1 + 10 + ctx.rng() % 200);
+    setup[site].hyst1 = static_cast<uint16_t>(ctx.rng() % 64);
+    setup[site].hyst2 = static_cast<uint16_t>(ctx.rng() % 64);
+    sensors->code[site] = static_cast<uint16_t>(quiet);
+    program_site(ctx, site, setup[site]);
+  }
+  ctx.step(10);
+
+  const int crossings = static_cast<int>(ctx.opt.get_int("crossings", 3000));
+  for (int n = 0; n < crossings; ++n) {
+    // One or more sites cross in the same cycle
+    const int count = 1 + static_cast<int>(ctx.rng() % std::min(3, kNumSites));
+    std::vector<int> order(kNumSites);
+    for (int site = 0; site < kNumSites; ++site) order[site] = site;
+    std::shuffle(order.begin(), order.end(), ctx.rng);
+    for (int k = 0; k < count; ++k) {
+      const int site = order[k];
+      const int level = 1 + static_cast<int>(ctx.rng() % 2);
+      const int64_t trip = reference - (level == 1 ? setup[site].thresh1 : setup[site].thresh2);
+      int code = code_below(trip);
+      code -= static_cast<int>(ctx.rng() % 4);
+      if (level == 1) code = std::max(code, code_at_or_above(reference - setup[site].thresh2));
+      sensors->cross(site, std::max(code, 0), level, setup[site].mask);
+    }
+    ctx.step(4 + ctx.rng() % 6);
+    for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
+    // Wait for every domain to fall back to 0
+    ctx.wait_until(
+        [&]() {
+          for (int core = 0; core < kNumCores; ++core)
+            if (ctx.last().core_throttle[core] != 0) return false;
+          return true;
+        },
+        200);
+    ctx.step(1 + ctx.rng() % 3);
+    if (n % 500 == 499) ctx.info("%d crossings, model errors %d", n + 1, ctx.model.errors());
+  }
+  report_latency(ctx, *sensors);
+  check_model(ctx, "droop_bound");
+}
+
+WK_SCENARIO(droop_during_ramp, "a droop during a voltage ramp trips against the lower of the two VIDs", 200000) {
+  const VfTable table = standard_table();
+  const int domain = first_core_domain();
+  const uint8_t mask = static_cast<uint8_t>(1u << domain);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = code_at_or_above(16 * table[kNumLevels - 1].vid + 64);
+  for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
+
+  // Table, budget and sequencers, every domain at level 2
+  program_vf(ctx, table);
+  ctx.write_ok(WK_PCU_DVFS_BOOT_VID, table[0].vid);
+  program_alloc(ctx, 1000000, 0, std::vector<uint16_t>(kNumCores, 0), std::vector<uint8_t>(kNumCores, 1));
+  for (int d = 0; d < kNumDomains; ++d) set_domain_requests(ctx, d, 2);
+  set_dvfs_enable(ctx, true);
+  program_times(ctx, 0, 0);
+  SiteSetup c;
+  c.home = domain;
+  c.mask = mask;
+  c.thresh1 = 80;
+  c.thresh2 = 4095;
+  c.hyst1 = 0;
+  c.hyst2 = 0;
+  program_site(ctx, 0, c);
+  std::vector<int> levels(kNumDomains, 2);
+  ctx.check(wait_domains_at(ctx, table, levels, 20000), "domains did not settle at level 2");
+  ctx.info("domains at level 2, nominal VID of domain %d is %d", domain, ctx.model.nominal_vid(domain));
+
+  // Count regulator responses of the domain
+  auto responses = std::make_shared<uint64_t>(0);
+  ctx.after_edge.push_back([responses, domain](const PortSample& s) {
+    if (s.vr_rsp_valid[domain]) ++*responses;
+  });
+
+  // Probe: a code between the two trip points must not trip, one below the lower must
+  auto probe = [&](int low_vid, int high_vid, const char* what, int round) {
+    const int64_t low_trip = 16 * low_vid - c.thresh1;
+    const int64_t high_trip = 16 * high_vid - c.thresh1;
+    const int between = code_at_or_above((low_trip + high_trip) / 2);
+    const int below = code_below(low_trip - 8);
+    const uint64_t answered = *responses;
+    sensors->code[0] = static_cast<uint16_t>(between);
+    ctx.step(8);
+    const int quiet_level = ctx.last().core_throttle[0];
+    sensors->cross(0, below, 1, mask);
+    ctx.step(8);
+    const int droop_level = ctx.last().core_throttle[0];
+    sensors->code[0] = static_cast<uint16_t>(quiet);
+    ctx.step(8);
+    if (round % 16 == 0)
+      ctx.info("%s probe %d: nominal %d, calibrated %lld gives throttle %d, %lld gives %d", what, round,
+               ctx.model.nominal_vid(domain), static_cast<long long>(cal_of(between)), quiet_level,
+               static_cast<long long>(cal_of(below)), droop_level);
+    // A probe that spans the completion sees the reference move, so it is not judged
+    if (*responses != answered) return;
+    ctx.check(quiet_level == 0, "%s: sample %lld above the trip point of VID %d throttled", what,
+              static_cast<long long>(cal_of(between)), low_vid);
+    ctx.check(droop_level >= 1, "%s: sample %lld below the trip point of VID %d did not throttle", what,
+              static_cast<long long>(cal_of(below)), low_vid);
+  };
+
+  // Ramp up from level 2 to 6 on a slow regulator
+  ctx.plants.vr[domain].step_cycles = 40;
+  set_domain_requests(ctx, domain, 6);
+  ctx.check(ctx.wait_until([&]() { return bool(ctx.last().vr_cmd_valid[domain]); }, 9000),
+            "no voltage command for the raise");
+  const uint64_t before_up = *responses;
+  int rounds = 0;
+  while (*responses == before_up && rounds < 400) {
+    probe(table[2].vid, table[6].vid, "rising ramp", rounds);
+    ++rounds;
+  }
+  ctx.info("%d probes during the rising ramp", rounds);
+  ctx.check(rounds >= 3, "the rising ramp ended after %d probes", rounds);
+  ctx.wait_until([&]() { return *responses > before_up; }, 5000);
+  ctx.step(8);
+
+  // Reference at the new VID once the command completes
+  const int64_t new_trip = 16 * table[6].vid - c.thresh1;
+  sensors->cross(0, code_below(new_trip - 8), 1, mask);
+  ctx.step(8);
+  ctx.check(ctx.last().core_throttle[0] >= 1, "after the ramp a sample below the new trip point did not throttle");
+  sensors->code[0] = static_cast<uint16_t>(quiet);
+  ctx.step(8);
+
+  // Ramp down to level 1: the reference drops when the voltage command is issued
+  set_domain_requests(ctx, domain, 1);
+  ctx.check(ctx.wait_until([&]() { return bool(ctx.last().vr_cmd_valid[domain]); }, 9000),
+            "no voltage command for the fall");
+  const uint64_t before_down = *responses;
+  rounds = 0;
+  while (*responses == before_down && rounds < 400) {
+    probe(table[1].vid, table[6].vid, "falling ramp", rounds);
+    ++rounds;
+  }
+  ctx.info("%d probes during the falling ramp", rounds);
+  ctx.check(rounds >= 3, "the falling ramp ended after %d probes", rounds);
+  ctx.wait_until([&]() { return *responses > before_down; }, 5000);
+  ctx.step(20);
+  check_model(ctx, "droop_during_ramp");
+}
+
+WK_SCENARIO(droop_reset, "reset in mid-droop, and an APB access in the first cycle after it", 200000) {
+  auto sensors = attach_sensors(ctx);
+  const int quiet = quiet_code();
+  const int64_t reference = 16 * kBootVid;
+  const int heavy = code_below(reference - 160);
+  for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
+
+  auto arm = [&]() {
+    common_setup(ctx);
+    program_times(ctx, 10, 50);
+    ctx.write_ok(WK_PCU_IRQ_ENABLE, WK_PCU_IRQ_MASK);
+    SiteSetup c;
+    c.mask = 0xFF;
+    program_site(ctx, 0, c);
+    ctx.step(10);
+    sensors->cross(0, heavy, 2, 0xFF);
+    ctx.step(40);
+    expect_levels(ctx, levels_from(0xFF, 3), "escalated before reset");
+  };
+
+  // Queue transfers while in reset, so the first setup phase is in cycle 0
+  struct Seen {
+    std::vector<ApbResult> results;
+  };
+  auto seen = std::make_shared<Seen>();
+  auto queue = [&](bool write, uint16_t addr, uint32_t data) {
+    ApbOp op;
+    op.write = write;
+    op.addr = addr;
+    op.data = data;
+    op.done = [seen](const ApbResult& r) { seen->results.push_back(r); };
+    ctx.apb.push(op);
+  };
+
+  struct Episode {
+    int reset_cycles;
+    bool cut_transfer;
+  };
+  const Episode episodes[] = {{3, false}, {1, false}, {2, true}, {5, false}};
+  for (const Episode& e : episodes) {
+    arm();
+    seen->results.clear();
+    if (e.cut_transfer) {
+      queue(false, WK_PCU_DROOP_LEVEL, 0);
+      ctx.wait_until([&]() { return ctx.apb.in_access(); }, 10);
+    }
+    ctx.hold_reset(true);
+    ctx.step(static_cast<uint64_t>(e.reset_cycles));
+    // Outputs show the reset from the sample after the first reset edge
+    if (e.reset_cycles >= 2) {
+      expect_levels(ctx, levels_from(0, 0), "in reset");
+      ctx.check(!ctx.last().irq, "o_irq high in reset");
+    }
+    const size_t first = seen->results.size();
+    queue(false, WK_PCU_ID, 0);
+    queue(true, WK_PCU_SITE_MASK(0), 0x5);
+    queue(false, WK_PCU_SITE_MASK(0), 0);
+    queue(false, WK_PCU_DROOP_LEVEL, 0);
+    ctx.hold_reset(false);
+    ctx.wait_until([&]() { return !ctx.apb.busy(); }, 50);
+    ctx.check(seen->results.size() == first + 4, "%zu of 4 transfers after reset completed",
+              seen->results.size() - first);
+    if (seen->results.size() == first + 4) {
+      const ApbResult& id = seen->results[first];
+      ctx.info("reset of %d cycles%s: first read completed in DUT cycle %lld with 0x%08x", e.reset_cycles,
+               e.cut_transfer ? " cutting a read" : "", static_cast<long long>(id.dut_cycle), id.rdata);
+      ctx.check(id.dut_cycle == 2, "first read after reset completed in DUT cycle %lld, expected 2 (setup in 0)",
+                static_cast<long long>(id.dut_cycle));
+      ctx.check(!id.error && id.rdata == WK_PCU_ID_VALUE, "ID read in the first cycle gave 0x%08x error %d",
+                id.rdata, int(id.error));
+      ctx.check(!seen->results[first + 1].error, "SITE_MASK write after reset returned PSLVERR");
+      ctx.check(seen->results[first + 2].rdata == 0x5, "SITE_MASK read back 0x%08x", seen->results[first + 2].rdata);
+      ctx.check(seen->results[first + 3].rdata == 0, "DROOP_LEVEL after reset reads 0x%08x",
+                seen->results[first + 3].rdata);
+    }
+    if (e.cut_transfer) ctx.check(first == 1 && seen->results[0].aborted, "the cut read was not reported as aborted");
+
+    // The sensor still reads a droop, but every site is disabled after reset
+    ctx.step(20);
+    expect_levels(ctx, levels_from(0, 0), "after reset");
+    sensors->code[0] = static_cast<uint16_t>(quiet);
+    ctx.step(4);
+  }
+  check_model(ctx, "droop_reset");
+}
+
+WK_SCENARIO(droop_random, "random droop traffic and register changes, levels checked every cycle", 5000000) {
+  auto sensors = attach_sensors(ctx);
+  const uint64_t length = static_cast<uint64_t>(ctx.opt.get_int("length", 150000));
+  auto pick = [&](uint64_t n) { return static_cast<int>(ctx.rng() % n); };
+  const int boot = 100 + pick(100);
+  ctx.write_ok(WK_PCU_DVFS_BOOT_VID, boot);
+  const int64_t reference = 16 * boot;
+
+  auto random_site = [&](int site) {
+    SiteSetup c;
+    c.home = pick(kNumDomains);
+    c.mask = static_cast<uint8_t>(pick(256));
+    c.thresh1 = static_cast<uint16_t>(10 + pick(300));
+    c.thresh2 = static_cast<uint16_t>(10 + pick(400));
+    c.hyst1 = static_cast<uint16_t>(pick(80));
+    c.hyst2 = static_cast<uint16_t>(pick(80));
+    c.offset = kOffset + pick(17) - 8;
+    c.gain = kGain + pick(0x101) - 0x80;
+    c.enable = pick(10) != 0;
+    return c;
+  };
+  for (int site = 0; site < kNumSites; ++site) program_site(ctx, site, random_site(site));
+  program_times(ctx, pick(3) == 0 ? 0 : pick(60), pick(60));
+  ctx.write_ok(WK_PCU_FAULT_MISS_LIMIT, pick(2) ? 0 : 4 + pick(40));
+  ctx.write_ok(WK_PCU_FAULT_STUCK_LIMIT, pick(2) ? 0 : 8 + pick(60));
+  ctx.write_ok(WK_PCU_FAULT_GOOD_LIMIT, pick(12));
+  ctx.write_ok(WK_PCU_IRQ_ENABLE, pick(16));
+
+  // Per-site traffic: a noisy supply with droops, gaps and stuck spells
+  struct Lane {
+    int mode = 0;
+    int left = 0;
+    int depth = 0;
+  };
+  std::vector<Lane> lanes(kNumSites);
+  const int center = code_at_or_above(reference);
+  uint64_t level3_cycles = 0;
+  uint64_t transfers = 0;
+  auto trace = attach_trace(ctx, first_core_domain());
+
+  const std::vector<uint16_t> readable = {WK_PCU_DROOP_LEVEL,        WK_PCU_DROOP_ESC_STATUS, WK_PCU_IRQ_STATUS,
+                                          WK_PCU_FAULT_MISS_STATUS,  WK_PCU_FAULT_STUCK_STATUS,
+                                          WK_PCU_FAULT_LIVE,         WK_PCU_DROOP_ESC_TIME,   WK_PCU_DROOP_HOLD_TIME};
+  for (uint64_t n = 0; n < length; ++n) {
+    for (int site = 0; site < kNumSites; ++site) {
+      Lane& lane = lanes[site];
+      if (lane.left-- <= 0) {
+        lane.mode = pick(10);
+        lane.left = 1 + pick(lane.mode < 5 ? 400 : 60);
+        lane.depth = 5 + pick(200);
+      }
+      int code = center + pick(9) - 4;
+      bool valid = pick(200) != 0;
+      if (lane.mode >= 5 && lane.mode <= 7) code -= lane.depth;
+      if (lane.mode == 8) valid = pick(4) == 0;
+      if (lane.mode == 9) code = sensors->code[site];
+      sensors->code[site] = static_cast<uint16_t>(std::clamp(code, 0, 1023));
+      sensors->valid[site] = valid;
+    }
+
+    // One register transfer at a time, some of them illegal
+    if (!ctx.apb.busy() && pick(20) == 0) {
+      ApbOp op;
+      const int kind = pick(16);
+      if (kind < 7) {
+        op.addr = readable[pick(readable.size())];
+        if (kind == 6) op.addr = WK_PCU_SITE_STATUS(pick(kNumSites));
+      } else if (kind < 10) {
+        op.write = true;
+        const uint16_t w1c[] = {WK_PCU_DROOP_ESC_STATUS, WK_PCU_IRQ_STATUS, WK_PCU_FAULT_MISS_STATUS,
+                                WK_PCU_FAULT_STUCK_STATUS};
+        op.addr = w1c[pick(4)];
+        op.data = static_cast<uint32_t>(ctx.rng());
+      } else if (kind < 14) {
+        op.write = true;
+        const int site = pick(kNumSites);
+        const SiteSetup c = random_site(site);
+        switch (pick(8)) {
+          case 0: op.addr = WK_PCU_SITE_THRESH(site); op.data = c.thresh1 | (uint32_t(c.thresh2) << 16); break;
+          case 1: op.addr = WK_PCU_SITE_HYST(site); op.data = c.hyst1 | (uint32_t(c.hyst2) << 16); break;
+          case 2: op.addr = WK_PCU_SITE_MASK(site); op.data = c.mask; break;
+          case 3: op.addr = WK_PCU_SITE_CTRL(site); op.data = (c.enable ? 1u : 0u) | (uint32_t(c.home) << 4); break;
+          case 4: op.addr = WK_PCU_DROOP_ESC_TIME; op.data = pick(4) == 0 ? 0 : pick(60); break;
+          case 5: op.addr = WK_PCU_DROOP_HOLD_TIME; op.data = pick(60); break;
+          case 6: op.addr = WK_PCU_SITE_CAL(site); op.data = (uint32_t(c.offset) & 0x7FF) | (c.gain << 16); break;
+          default: op.addr = WK_PCU_IRQ_ENABLE; op.data = static_cast<uint32_t>(pick(16)); break;
+        }
+      } else if (kind == 14) {
+        op.write = true;
+        op.addr = WK_PCU_DROOP_LEVEL;
+        op.data = 0xFFFF;
+        if (pick(2)) {
+          op.addr = WK_PCU_DROOP_HOLD_TIME;
+          op.strb = static_cast<uint8_t>(pick(15));
+        }
+      } else {
+        op.addr = static_cast<uint16_t>(0x3000 + 4 * pick(64));
+        op.write = pick(2) == 0;
+      }
+      ++transfers;
+      ctx.apb.push(op);
+    }
+
+    ctx.step();
+    for (int d = 0; d < kNumDomains; ++d)
+      if (ctx.model.domain_level(d) == 3 && ctx.model.domain_escalated(d)) ++level3_cycles;
+    if ((n + 1) % 50000 == 0)
+      ctx.info("%llu cycles, %llu transfers, model errors %d", static_cast<unsigned long long>(n + 1),
+               static_cast<unsigned long long>(transfers), ctx.model.errors());
+  }
+  ctx.wait_until([&]() { return !ctx.apb.busy(); }, 20);
+  ctx.info("%llu cycles, %llu transfers, %zu level changes on the traced domain, %llu domain-cycles at level 3, "
+           "model compares %llu",
+           static_cast<unsigned long long>(length), static_cast<unsigned long long>(transfers),
+           trace->changes.size(), static_cast<unsigned long long>(level3_cycles),
+           static_cast<unsigned long long>(ctx.model.compares()));
+  ctx.check(trace->changes.size() > 10, "the traced domain changed level only %zu times", trace->changes.size());
+  check_model(ctx, "droop_random");
+}
