@@ -4,6 +4,7 @@
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -210,10 +211,14 @@ class Bench {
       ++edge;
     }
 
-    // Results changed at this edge
+    // Results changed at this edge; the pass spans cycles edge + 1 counting the start cycle
     const int cycles = static_cast<int>(get_bits(dut_->o_cycles, 0, 12));
     max_latency_ = std::max(max_latency_, edge);
     max_cycles_ = std::max(max_cycles_, cycles);
+    ++cycle_histogram_[cycles];
+    if (cycles != edge && cycles != edge + 1)
+      fail(std::string(name) + ": o_cycles " + std::to_string(cycles) + " but the pass took " +
+           std::to_string(edge + 1) + " cycles");
     if (edge > kDoneBound)
       fail(std::string(name) + ": results changed " + std::to_string(edge) + " cycles after the start, bound " +
            std::to_string(kDoneBound));
@@ -222,7 +227,8 @@ class Bench {
     held_ = sample();
     ++pass_index_;
     ++passes_;
-    if (verbose_) std::printf("  pass %d %s: done after %d edges, o_cycles %d\n", passes_, name, edge, cycles);
+    if (verbose_ || std::strcmp(name, "random") != 0)
+      std::printf("  pass %d %s: results %d cycles after the start, o_cycles %d\n", passes_, name, edge, cycles);
     return expect;
   }
 
@@ -295,6 +301,10 @@ class Bench {
 
   void set_verbose(bool v) { verbose_ = v; }
 
+  void print_cycle_histogram() const {
+    for (const auto& [cycles, count] : cycle_histogram_) std::printf("  o_cycles %4d: %d passes\n", cycles, count);
+  }
+
   // Kinds of pass seen, from the reference results
   struct Tally {
     int scaled = 0;
@@ -353,6 +363,7 @@ class Bench {
   bool assert_seen_ = false;
   bool verbose_ = false;
   Tally tally_;
+  std::map<int, int> cycle_histogram_;
 };
 
 // Power column with a requested level per core
@@ -619,6 +630,8 @@ int main(int argc, char** argv) {
   }
   step("random");
 
+  std::printf("o_cycles over all passes (NUM_CORES %d):\n", kCores);
+  bench.print_cycle_histogram();
   std::printf("passes %d, longest pass %d cycles from start to results, maximum o_cycles %d (NUM_CORES %d)\n",
               bench.passes(), bench.max_latency(), bench.max_cycles(), kCores);
   // Every kind of pass must have been exercised
