@@ -82,56 +82,69 @@ module wk_droop
   assign o_domain_level  = domain_level;
 
 `ifndef SYNTHESIS
-  // Lowest throttle over the cores of each domain
+  // Highest masked site level two edges back, and the lowest throttle now
+  throttle_t [NUM_DOMAINS-1:0] check_need_r;
+  throttle_t [NUM_DOMAINS-1:0] check_need_late_r;
+  throttle_t [NUM_DOMAINS-1:0] check_level_r;
   throttle_t [NUM_DOMAINS-1:0] check_min_throttle;
-  logic      [NUM_DOMAINS-1:0] check_has_core;
+  logic                        check_live_r;
+  logic                        check_bound_met;
+  logic                        check_follow_met;
+  logic                        check_stretch_met;
+
+  always_ff @(posedge i_clk) begin
+    check_live_r  <= i_rst_n;
+    check_level_r <= domain_level;
+    if (!i_rst_n) begin
+      check_need_r <= '0;
+      check_need_late_r <= '0;
+    end else begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        check_need_r[d] <= '0;
+        for (int s = 0; s < NUM_SITES; s++) begin
+          if (i_site_mask[s][d] && throttle_t'(i_site_level[s]) > check_need_r[d]) begin
+            check_need_r[d] <= throttle_t'(i_site_level[s]);
+          end
+        end
+      end
+      check_need_late_r <= check_need_r;
+    end
+  end
 
   always_comb begin
     check_min_throttle = '1;
-    check_has_core = '0;
+    check_follow_met   = 1'b1;
     for (int c = 0; c < NUM_CORES; c++) begin
-      check_has_core[core_domain(c, NUM_CORES)] = 1'b1;
       if (o_core_throttle[c] < check_min_throttle[core_domain(c, NUM_CORES)]) begin
         check_min_throttle[core_domain(c, NUM_CORES)] = o_core_throttle[c];
       end
+      if (o_core_throttle[c] < check_level_r[core_domain(c, NUM_CORES)]) begin
+        check_follow_met = 1'b0;
+      end
+    end
+    check_bound_met   = 1'b1;
+    check_stretch_met = 1'b1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (check_min_throttle[d] < check_need_late_r[d]) check_bound_met = 1'b0;
+      if (o_clk_stretch[d] != (check_level_r[d] >= STRETCH_LEVEL)) check_stretch_met = 1'b0;
     end
   end
 
-  // Every core follows its domain level one edge later
-  for (genvar c = 0; c < NUM_CORES; c++) begin : g_core_check
-    localparam logic [DOMAIN_W-1:0] DOMAIN = core_domain(c, NUM_CORES);
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-        i_rst_n
-    ) || o_core_throttle[c] >= $past(
-        o_domain_level[DOMAIN]
-    ))
-    else $error("core %0d throttle below its domain level", c);
-  end
+  // Every core carries at least its domain level of the previous edge
+  assert property (@(posedge i_clk) !i_rst_n || !check_live_r || check_follow_met)
+  else $error("core throttle below its domain level");
 
   // A site level reaches every core of its masked domains two edges later
-  for (genvar s = 0; s < NUM_SITES; s++) begin : g_site_check
-    for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_domain_check
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (i_site_mask[s][d] && i_site_level[s] != '0 && check_has_core[d])
-          |-> ##2 (check_min_throttle[d] >= $past(
-          i_site_level[s], 2
-      )))
-      else $error("site %0d level missed domain %0d within the bound", s, d);
-    end
-  end
+  assert property (@(posedge i_clk) !i_rst_n || check_bound_met)
+  else $error("site level missed a masked domain within the bound");
 
   // Stretch follows the domain level with the throttle
-  for (genvar d = 0; d < NUM_DOMAINS; d++) begin : g_stretch_check
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-        i_rst_n
-    ) || o_clk_stretch[d] == ($past(
-        o_domain_level[d]
-    ) >= STRETCH_LEVEL))
-    else $error("clock stretch of domain %0d out of step", d);
-  end
+  assert property (@(posedge i_clk) !i_rst_n || !check_live_r || check_stretch_met)
+  else $error("clock stretch out of step with the domain level");
 
-  // Outputs are quiet in the cycle after reset
-  assert property (@(posedge i_clk) !i_rst_n |=> (o_core_throttle == '0 && o_clk_stretch == '0))
+  // Outputs are quiet after a reset edge
+  assert property (@(posedge i_clk) !i_rst_n || check_live_r ||
+                   (o_core_throttle == '0 && o_clk_stretch == '0))
   else $error("droop outputs not cleared by reset");
 `endif
 

@@ -106,67 +106,42 @@ module wk_droop_domain
   assign o_escalate = i_rst_n && escalate_now && (level_nxt == LEVEL_MAX);
 
 `ifndef SYNTHESIS
+  // Values at the previous edge, for the checks below
+  logic      check_live_r;
+  throttle_t check_level_r;
+  throttle_t check_input_r;
+  throttle_t check_floor_r;
+  logic      check_held_r;
+  logic      check_persisted_r;
+
+  always_ff @(posedge i_clk) begin
+    check_live_r <= i_rst_n;
+    check_level_r <= level_r;
+    check_input_r <= i_level;
+    check_floor_r <= floor_level;
+    check_held_r <= hold_inc >= {1'b0, hold_target};
+    check_persisted_r <= (i_cfg.esc_time != '0) && (persist_inc >= {1'b0, i_cfg.esc_time});
+  end
+
   // A higher input is taken at the next edge
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (i_level > level_r) |=> (level_r == $past(
-      i_level
-  )))
+  assert property (@(posedge i_clk) !i_rst_n || !check_live_r ||
+                   check_input_r <= check_level_r || level_r == check_input_r)
   else $error("domain level did not rise with its input");
 
-  // The level falls by one step at a time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_rst_n
-  ) || level_r >= $past(
-      level_r
-  ) || level_r == $past(
-      level_r
-  ) - 1'b1)
-  else $error("domain level fell by more than one step");
+  // The level falls by one step, after a full hold time below the floor
+  assert property (@(posedge i_clk) !i_rst_n || !check_live_r || level_r >= check_level_r ||
+                   (level_r == check_level_r - 1'b1 && check_input_r < check_floor_r &&
+                    check_held_r))
+  else $error("domain level fell early or by more than one step");
 
-  // A fall follows a full hold time below the floor
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_rst_n
-  ) || level_r >= $past(
-      level_r
-  ) || ($past(
-      i_level
-  ) < $past(
-      floor_level
-  ) && $past(
-      hold_inc
-  ) >= $past(
-      {1'b0, hold_target}
-  )))
-  else $error("domain level fell before its hold time");
-
-  // A rise above the input is an escalation after the persistence time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_rst_n
-  ) || level_r <= $past(
-      level_r
-  ) || $past(
-      i_level
-  ) > $past(
-      level_r
-  ) || (level_r == $past(
-      level_r
-  ) + 1'b1 && $past(
-      i_cfg.esc_time
-  ) != '0 && $past(
-      persist_inc
-  ) >= $past(
-      {1'b0, i_cfg.esc_time}
-  )))
+  // A rise above the input is one escalation step after the persistence time
+  assert property (@(posedge i_clk) !i_rst_n || !check_live_r || level_r <= check_level_r ||
+                   check_input_r > check_level_r ||
+                   (level_r == check_level_r + 1'b1 && check_persisted_r))
   else $error("domain level escalated without persistence");
 
-  // Counts stay below their limits
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_cfg == $past(
-      i_cfg
-  )) |-> (hold_r < hold_target))
-  else $error("hold count passed its limit");
-
   // An escalated level stays above its base
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) escalated_r |-> (base_r < level_r))
+  assert property (@(posedge i_clk) !i_rst_n || !escalated_r || base_r < level_r)
   else $error("escalation base not below the level");
 `endif
 

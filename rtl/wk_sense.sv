@@ -42,13 +42,15 @@ module wk_sense
   end
 
 `ifndef SYNTHESIS
+  // A fault is entered only from outside fault
+  assert property (@(posedge i_clk) (o_fault_enter & o_site_fault) == '0)
+  else $error("fault entered twice");
+
+`ifndef FORMAL
   // Levels and samples are quiet in the cycle after reset
   assert property (@(posedge i_clk) !i_rst_n |=> (o_site_level == '0 && o_cal_valid == '0))
   else $error("sense outputs not cleared by reset");
-
-  // A fault is entered only from outside fault
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_fault_enter & o_site_fault) == '0)
-  else $error("fault entered twice");
+`endif
 `endif
 
 endmodule

@@ -249,6 +249,7 @@ module wk_sense_site
   assign o_fault_enter = i_rst_n && !fault_r && fault_nxt;
 
 `ifndef SYNTHESIS
+`ifndef FORMAL
   // Reference calibration in the rounded form, for the checks below
   logic signed     [ CAL_FULL_W-1:0] check_cal;
   point_t                            check_trip  [NUM_FLAGS];
@@ -307,6 +308,7 @@ module wk_sense_site
   // The level never exceeds 2
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_level != site_level_t'(3))
   else $error("site level out of range");
+`endif
 `endif
 
 endmodule
