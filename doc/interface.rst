@@ -298,16 +298,18 @@ the stuck condition is ``STUCK_LIMIT != 0 and same >= STUCK_LIMIT``, both after
 the counts are updated for the present cycle. A good sample is a valid sample
 for which the stuck condition is false.
 
-A site enters fault in the cycle that either condition becomes true. While
+The counts, the conditions and the fault state of a sample are updated at
+the edge that samples its code (edge ``n``). A site enters fault at the edge
+at which either condition becomes true. While
 either condition holds, ``good`` is 0. While the site is in fault and neither
 condition holds, a good sample increments ``good`` and an invalid cycle sets it
 to 0. The fault clears when ``good`` reaches ``max(GOOD_LIMIT, 1)``, and
 ``good`` returns to 0.
 
-``FAULT_MISS_STATUS`` bit ``s`` is set in every cycle in which site ``s`` has
+``FAULT_MISS_STATUS`` bit ``s`` is set at every edge at which site ``s`` has
 the missing condition, and ``FAULT_STUCK_STATUS`` likewise for the stuck
 condition. Both are sticky and cleared by software. The ``SENSE_FAULT``
-interrupt status is set when any site enters fault. A disabled site has all
+interrupt status is set at the edge at which any site enters fault. A disabled site has all
 counts and its fault at 0.
 
 Domain levels
@@ -408,7 +410,7 @@ Results
 ``o_core_grant``, ``o_core_boost_ack``, the target levels and the allocation
 status registers change together at one edge, at most 1,000 cycles after the
 period strobe, and hold until the next pass ends. The ``PERIOD`` interrupt
-status is set at that edge. All are 0 after reset.
+status is set at the following edge. All are 0 after reset.
 
 DVFS sequencing
 ---------------
@@ -479,8 +481,8 @@ A domain enters fault when its command is not accepted within
 error. A timeout of 0 never expires. In fault the codes are held, no command
 is issued, ``DVFS_FAULT`` bit ``d`` is set, the ``DVFS_FAULT`` interrupt status
 is set and ``DOMAIN_STATE.CAUSE`` records the cause. A command whose accept
-timed out keeps its valid high until it transfers, and its answer is then
-discarded as stray. Writing 1 to ``DVFS_FAULT`` bit ``d`` clears the fault,
+timed out stays outstanding, with its valid high, until it transfers. Its
+answer is then discarded as stray. Writing 1 to ``DVFS_FAULT`` bit ``d`` clears the fault,
 clears both known bits and lets the domain resynchronize as soon as its ports
 are free.
 
