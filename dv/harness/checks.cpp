@@ -59,10 +59,6 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
 
   // Grants within the budget of the pass that produced them
   if (check_grants) {
-    if (!s.rst_n) {
-      budget_now_ = budget_before_ = 0;
-      since_strobe_ = -1;
-    }
     uint64_t sum = 0;
     for (int c = 0; c < kNumCores; ++c) sum += s.core_grant[c];
     const bool window = since_strobe_ >= 0 && since_strobe_ <= 1001;
@@ -74,6 +70,12 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
     }
     if (have_prev_ && prev_.rst_n && s.rst_n && !window && s.core_grant != prev_.core_grant) {
       fail(s, "grants changed more than 1,000 cycles after the period strobe");
+    }
+
+    // Outputs before a reset edge still belong to the last pass
+    if (!s.rst_n) {
+      budget_now_ = budget_before_ = 0;
+      since_strobe_ = -1;
     }
     if (since_strobe_ >= 0) ++since_strobe_;
     if (mirror.strobe) {

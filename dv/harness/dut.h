@@ -3,6 +3,8 @@
 
 #include <cstdint>
 #include <memory>
+#include <string>
+#include <vector>
 
 #include "Vwk_pcu.h"
 #include "ports.h"
@@ -57,10 +59,15 @@ inline void put(VlWide<N>& port, int lsb, int width, uint64_t value) {
 // Drives a PortSample's inputs into the model and reads its outputs back
 class Dut {
  public:
-  explicit Dut(uint64_t seed) {
+  Dut(uint64_t seed, const std::vector<std::string>& plusargs) {
     context_ = std::make_unique<VerilatedContext>();
     context_->randReset(2);
     context_->randSeed(static_cast<int>(seed & 0x7fffffff));
+
+    // Verilator plusargs given on the command line override the defaults above
+    std::vector<const char*> argv{"wk_sim"};
+    for (const std::string& arg : plusargs) argv.push_back(arg.c_str());
+    context_->commandArgs(static_cast<int>(argv.size()), argv.data());
     top_ = std::make_unique<Vwk_pcu>(context_.get(), "wk_pcu");
     top_->i_clk = 0;
     top_->i_rst_n = 0;

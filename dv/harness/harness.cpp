@@ -27,7 +27,7 @@ std::vector<ScenarioInfo>& scenarios() {
 }
 
 Context::Context(const Options& options, uint64_t cycle_limit)
-    : opt(options), rng(options.seed), dut(options.seed), model(options.seed),
+    : opt(options), rng(options.seed), dut(options.seed, options.plusargs), model(options.seed),
       cycle_limit_(cycle_limit) {
   apb.observer = [this](const ApbResult& result) { mirror.write(result); };
   plants.set_pdn(opt.get_double("f_res", 37.5e6), opt.get_double("q", 6.0),

@@ -28,6 +28,7 @@ struct Options {
   uint64_t cycles = 0;  // 0: the scenario's own limit
   int progress = 50000;
   std::map<std::string, std::string> values;
+  std::vector<std::string> plusargs;
 
   bool has(const std::string& key) const { return values.count(key) != 0; }
   std::string get(const std::string& key, const std::string& fallback) const;

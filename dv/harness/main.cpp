@@ -12,7 +12,7 @@ namespace {
 void usage() {
   std::printf(
       "usage: wk_sim --scenario NAME [--seed N] [--cores N] [--sites N] [--bins N]\n"
-      "              [--cycles N] [--progress N] [--opt key=value ...]\n"
+      "              [--cycles N] [--progress N] [--opt key=value ...] [+verilator+...]\n"
       "       wk_sim --list\n");
 }
 
@@ -49,7 +49,9 @@ int main(int argc, char** argv) {
                 std::to_string(built) + "); run the wk_sim of that build";
       }
     };
-    if (arg == "--list") {
+    if (arg.rfind("+", 0) == 0) {
+      options.plusargs.push_back(arg);
+    } else if (arg == "--list") {
       list = true;
     } else if (arg == "--scenario") {
       options.scenario = value();
