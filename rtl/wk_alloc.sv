@@ -254,6 +254,16 @@ module wk_alloc
     end
   end
 
+  // Check that every domain with cores is one tree node
+  for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_layout
+    localparam int COUNT = domain_cores(domain, NUM_CORES);
+    localparam int FIRST = (domain * NUM_CORES + NUM_DOMAINS - 1) / NUM_DOMAINS;
+
+    if (COUNT != 0 && (COUNT != DOMAIN_SIZE || FIRST % DOMAIN_SIZE != 0)) begin : g_misfit
+      $error("wk_alloc: domain %0d of %0d cores is not a node of the adder tree", domain, COUNT);
+    end
+  end
+
   // Walk the levels down from the top for each domain target
   for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_domain
     localparam int COUNT = domain_cores(domain, NUM_CORES);
@@ -291,9 +301,11 @@ module wk_alloc
       cycles_r    <= '0;
       start_ptr_r <= NUM_CORES'(1);
     end else begin
-      cycles_r <= cycles_r + 1'b1;
-      wait_r   <= wait_r + 1'b1;
-      phase_r  <= phase_r + 1'b1;
+      if (state_r != ST_IDLE) begin
+        cycles_r <= cycles_r + 1'b1;
+      end
+      wait_r  <= wait_r + 1'b1;
+      phase_r <= phase_r + 1'b1;
 
       unique case (state_r)
         ST_IDLE: begin
