@@ -327,23 +327,27 @@ struct Profile {
   uint32_t response_timeout = 0;
 };
 
-// Where the specification allows two readings, the first observation that
-// tells them apart fixes the reading for the rest of the run
+// Where the specification leaves the timing or counting open, every
+// observation removes the readings it contradicts, and the readings left must
+// explain the whole run
 struct Reading {
   const char* name;
-  const char* first;
-  const char* second;
-  int chosen = 0;
+  std::vector<const char*> options;
+  unsigned alive = ~0u;
+  bool told = false;
 
-  // Returns false when the observation fits neither allowed reading
-  bool check(uint64_t seen, uint64_t one, uint64_t two) {
-    if (chosen == 1) return seen == one;
-    if (chosen == 2) return seen == two;
-    if (one == two) return seen == one;
-    if (seen == one) chosen = 1;
-    else if (seen == two) chosen = 2;
-    else return false;
-    std::printf("note: %s read as %s\n", name, chosen == 1 ? first : second);
+  // Returns false when no remaining reading explains the observation
+  bool check(uint64_t seen, const std::vector<uint64_t>& expected) {
+    unsigned fits = 0;
+    for (size_t i = 0; i < expected.size(); ++i)
+      if (expected[i] == seen) fits |= 1u << i;
+    if (!(fits & alive)) return false;
+    alive &= fits;
+    if (!told && (alive & (alive - 1)) == 0) {
+      told = true;
+      for (size_t i = 0; i < options.size(); ++i)
+        if ((alive >> i) & 1) std::printf("note: %s read as %s\n", name, options[i]);
+    }
     return true;
   }
 };
@@ -690,9 +694,13 @@ class Bench {
           nominal = m.vr_failed_low;
         else if (voltage_open)
           nominal = std::min(m.vid, m.port[kVr].code);
-        const bool boot_lag = !m.v_known && out_.nominal[d] == prev_in_.boot_vid;
-        if (out_.nominal[d] != nominal && !boot_lag)
+        if (!m.v_known) {
+          if (!boot_reading_.check(out_.nominal[d], {in_.boot_vid, prev_in_.boot_vid}))
+            fail(who + "nominal VID " + std::to_string(out_.nominal[d]) + " expected DVFS_BOOT_VID " +
+                 std::to_string(in_.boot_vid) + " or, a cycle late, " + std::to_string(prev_in_.boot_vid));
+        } else if (out_.nominal[d] != nominal) {
           fail(who + "nominal VID " + std::to_string(out_.nominal[d]) + " expected " + std::to_string(nominal));
+        }
         if (m.vr_failed && m.fault && m.vr_failed_low < m.vid) cover_.hit("nominal held low after a voltage failure");
       }
       if (field(kStFault, 1) != m.fault)
@@ -702,25 +710,28 @@ class Bench {
       if (field(kStBusy, 1) != m.outstanding())
         fail(who + "status busy " + std::to_string(field(kStBusy, 1)) + " expected " + std::to_string(m.outstanding()));
       const uint32_t target = field(kStTargetLsb, 3);
-      if (target != in_.target[d] && target != prev_in_.target[d])
-        fail(who + "status target " + std::to_string(target) + " expected " + std::to_string(in_.target[d]));
+      if (!target_reading_.check(target, {in_.target[d], prev_in_.target[d]}))
+        fail(who + "status target " + std::to_string(target) + " expected " + std::to_string(in_.target[d]) +
+             " or, a cycle late, " + std::to_string(prev_in_.target[d]));
     }
     skip_known_.fill(false);
 
     // Stray count
-    if (!count_reading_.check(out_.stray_count, model_.stray_per_response, model_.stray_per_cycle))
+    if (!count_reading_.check(out_.stray_count, {model_.stray_per_response, model_.stray_per_cycle}))
       fail("o_stray_count " + std::to_string(out_.stray_count) + " expected " +
            std::to_string(model_.stray_per_response) + " counting responses or " +
            std::to_string(model_.stray_per_cycle) + " counting cycles");
     if (model_.stray_per_response == kCountMax) cover_.hit("stray count saturated");
 
-    // Active: enabled or a command outstanding, allowing one cycle of lag
+    // Active: enabled or a command outstanding
     bool busy_now = false;
     for (int d = 0; d < kDomains; ++d) busy_now |= model_.domain[d].outstanding();
     const bool active_now = in_.enable || busy_now;
     const bool active_before = prev_in_.enable || prev_busy_;
-    if (out_.active != active_now && out_.active != active_before)
-      fail("o_active " + std::to_string(out_.active) + " expected " + std::to_string(active_now));
+    const bool active_mixed = prev_in_.enable || busy_now;
+    if (!active_reading_.check(out_.active, {active_now, active_before, active_mixed}))
+      fail("o_active " + std::to_string(out_.active) + " fits no reading (same cycle " + std::to_string(active_now) +
+           ", cycle before " + std::to_string(active_before) + ")");
     if (!out_.active && busy_now) fail("o_active low with a command outstanding");
     if (out_.active) ++active_cycles_;
     prev_busy_ = busy_now;
@@ -861,7 +872,7 @@ class Bench {
     }
 
     // Stray event with the responses or a cycle later
-    if (!event_reading_.check(out_.stray_event, ev.stray_event, stray_now_))
+    if (!event_reading_.check(out_.stray_event, {ev.stray_event, stray_now_}))
       fail("o_stray_event " + std::to_string(out_.stray_event) + " expected " + std::to_string(ev.stray_event) +
            " with the stray response or " + std::to_string(stray_now_) + " a cycle after it");
     stray_now_ = ev.stray_event;
@@ -929,8 +940,14 @@ class Bench {
   std::array<bool, kDomains> unsynced_{};
   std::array<bool, kDomains> resync_{};
   bool stray_now_ = false;
-  Reading count_reading_{"DVFS_STRAY", "one count per stray response", "one count per cycle with a stray response"};
-  Reading event_reading_{"o_stray_event", "high in the cycle of the stray response", "high in the cycle after it"};
+  Reading count_reading_{"DVFS_STRAY", {"one count per stray response", "one count per cycle with a stray response"}};
+  Reading event_reading_{"o_stray_event", {"high in the cycle of the stray response", "high in the cycle after it"}};
+  Reading active_reading_{"o_active",
+                          {"ENABLE or a command outstanding in the same cycle",
+                           "ENABLE or a command outstanding in the cycle before",
+                           "ENABLE in the cycle before or a command outstanding in the same cycle"}};
+  Reading target_reading_{"status target", {"i_domain_target of the same cycle", "i_domain_target of the cycle before"}};
+  Reading boot_reading_{"o_nominal_vid while unknown", {"DVFS_BOOT_VID of the same cycle", "DVFS_BOOT_VID of the cycle before"}};
   bool prev_busy_ = false;
   bool stray_burst_ = false;
   uint64_t trace_from_ = 1;
