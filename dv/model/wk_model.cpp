@@ -99,6 +99,7 @@ void Model::reset_state() {
   thermal_.fill(false);
   irq_out_ = false;
   period_unsure_ = false;
+  period_due_ = false;
 
   budget_shadow_ = budget_active_ = 0;
   quantum_shadow_ = quantum_active_ = 0;
@@ -210,9 +211,15 @@ void Model::commit_pass(uint64_t done_edge, bool check_bound, uint64_t cycle) {
   }
   result_ = pass_.next;
   pass_.pending = false;
-  irq_status_ |= kIrqPeriod;
-  irq_out_ = (irq_status_ & irq_enable_) != 0;
   ++passes_;
+
+  // PERIOD sets at the edge after the results change
+  if (done_edge + 1 >= edge_) {
+    period_due_ = true;
+  } else {
+    irq_status_ |= kIrqPeriod;
+    irq_out_ = (irq_status_ & irq_enable_) != 0;
+  }
 }
 
 // Command ports: stability, and each valid rise against the decision rules
@@ -265,7 +272,7 @@ void Model::check_issue(int d, int port, uint8_t code, const PortSample& s) {
     error(s.cycle, what + " issued while the VF table is pending");
   } else if (q.fault) {
     error(s.cycle, what + " issued in fault");
-  } else if (q.command.active) {
+  } else if (outstanding(d)) {
     error(s.cycle, what + " issued with a command outstanding");
   } else {
     const Decision now = decide(d, result_.target[d]);
@@ -358,7 +365,7 @@ void Model::compare_outputs(const PortSample& s) {
   if (s.irq != irq_out_) {
     const bool period_unsure = pass_.pending && !pass_.visible && (irq_enable_ & kIrqPeriod);
     if (period_unsure && s.irq && !irq_out_) {
-      commit_pass(edge_ - 1, true, s.cycle);
+      commit_pass(edge_ - 2, true, s.cycle);
     } else {
       error(s.cycle, "irq " + std::to_string(s.irq) + ", expected " + std::to_string(irq_out_) + " (status " +
                          hex(irq_status_) + " enable " + hex(irq_enable_) + ")");
@@ -372,6 +379,8 @@ void Model::step(const PortSample& s) {
   miss_events_ = stuck_events_ = 0;
   fault_new_ = 0;
   stray_events_ = 0;
+  if (period_due_) irq_events_ |= kIrqPeriod;
+  period_due_ = false;
 
   // APB response from the state before the edge
   step_apb(s);
@@ -419,7 +428,7 @@ void Model::step(const PortSample& s) {
   if (!dvfs_enable_) {
     for (int d = 0; d < kNumDomains; ++d) {
       Sequencer& q = dvfs_[d];
-      if (!q.command.active) {
+      if (!outstanding(d)) {
         q.vid_known = q.ratio_known = false;
         q.nominal_low = false;
       }
@@ -747,9 +756,15 @@ void Model::start_pass(const PortSample& s) {
 
 bool Model::sequencers_active() const {
   if (dvfs_enable_) return true;
-  for (const Sequencer& q : dvfs_)
-    if (q.command.active) return true;
+  for (int d = 0; d < kNumDomains; ++d)
+    if (outstanding(d)) return true;
   return false;
+}
+
+// A command whose accept timed out stays outstanding until it transfers
+bool Model::outstanding(int d) const {
+  const Sequencer& q = dvfs_[d];
+  return q.command.active || q.abandoned[0] || q.abandoned[1];
 }
 
 bool Model::vf_table_legal() const {
@@ -1081,7 +1096,7 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
         *mask = care;
         return q.vid | (static_cast<uint32_t>(q.ratio) << 8) | (q.vid_known ? 1u << 16 : 0) |
                (q.ratio_known ? 1u << 17 : 0) | (q.fault ? 1u << 18 : 0) |
-               (static_cast<uint32_t>(q.cause) << 19) | (q.command.active ? 1u << 22 : 0) |
+               (static_cast<uint32_t>(q.cause) << 19) | (outstanding(d) ? 1u << 22 : 0) |
                (static_cast<uint32_t>(results.target[d] & 7) << 24);
       }
       if (offset >= 0x100 && offset < 0x140) {
@@ -1094,7 +1109,7 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
         case 0x004: {
           uint32_t status = 0;
           for (int d = 0; d < kNumDomains; ++d)
-            if (dvfs_[d].command.active) status |= 1u << d;
+            if (outstanding(d)) status |= 1u << d;
           if (sequencers_active()) status |= 1u << 8;
           if (vf_pending_) status |= 1u << 9;
           return status;

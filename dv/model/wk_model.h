@@ -42,7 +42,7 @@ class Model {
   uint8_t vid(int domain) const { return dvfs_[domain].vid; }
   uint8_t ratio(int domain) const { return dvfs_[domain].ratio; }
   bool dvfs_fault(int domain) const { return dvfs_[domain].fault; }
-  bool command_outstanding(int domain) const { return dvfs_[domain].command.active; }
+  bool command_outstanding(int domain) const { return outstanding(domain); }
   uint32_t commands_seen() const { return commands_seen_; }
 
   // Registers and bookkeeping
@@ -193,6 +193,7 @@ class Model {
   bool running(int domain) const;
   bool vf_table_legal() const;
   bool sequencers_active() const;
+  bool outstanding(int domain) const;
   void fail(int domain, uint8_t cause);
   void error(uint64_t cycle, const std::string& text);
   static bool domain_empty(int domain);
@@ -232,6 +233,7 @@ class Model {
   std::array<bool, 3> thermal_{};
   bool irq_out_ = false;
   bool period_unsure_ = false;
+  bool period_due_ = false;
 
   // Allocation registers
   uint32_t budget_shadow_ = 0, budget_active_ = 0;
