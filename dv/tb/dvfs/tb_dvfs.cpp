@@ -164,6 +164,7 @@ struct Events {
   std::array<std::array<bool, kPorts>, kDomains> completed{};
   std::array<std::array<bool, kPorts>, kDomains> failed{};
   std::array<bool, kDomains> known_dropped_at_disable{};
+  std::array<DomainModel, kDomains> before_disable_clear{};
   int strays = 0;
   int strays_wrong_code = 0;
   int strays_late_while_awaiting = 0;
@@ -276,6 +277,7 @@ Model step(const Model& now, const Inputs& in, Events& ev) {
 
     // Disabled with nothing outstanding: codes unknown
     if (!in.enable && !m.outstanding() && (m.v_known || m.f_known)) {
+      ev.before_disable_clear[d] = m;
       m.v_known = false;
       m.f_known = false;
       ev.known_dropped_at_disable[d] = true;
@@ -669,12 +671,24 @@ class Bench {
     }
 
     for (int d = 0; d < kDomains; ++d) {
-      const DomainModel& m = model_.domain[d];
       const uint32_t st = out_.status[d];
       const std::string who = "domain " + std::to_string(d) + " ";
       auto field = [&](int lsb, int width) { return static_cast<uint32_t>(get_bits(st, lsb, width)); };
 
-      if (!skip_known_[d]) {
+      // Known bits of a command that ended as the sequencers stopped
+      DomainModel view = model_.domain[d];
+      if (skip_known_[d]) {
+        const uint64_t seen = field(kStVKnown, 1) | field(kStFKnown, 1) << 1;
+        const uint64_t now = view.v_known | view.f_known << 1;
+        const uint64_t late = late_clear_[d].v_known | late_clear_[d].f_known << 1;
+        if (!clear_reading_.check(seen, {now, late}))
+          fail(who + "known bits " + std::to_string(seen) + " after the last command ended while disabled");
+        else if (seen == late && seen != now)
+          view = late_clear_[d];
+      }
+      const DomainModel& m = view;
+
+      {
         if (field(kStVKnown, 1) != m.v_known)
           fail(who + "status VID known " + std::to_string(field(kStVKnown, 1)) + " expected " + std::to_string(m.v_known));
         if (field(kStFKnown, 1) != m.f_known)
@@ -826,9 +840,11 @@ class Bench {
       if (!after.none()) history_[d].push_back({cycle_, after});
       while (!history_[d].empty() && history_[d].front().cycle + kIssueWindow < cycle_ + 1) history_[d].pop_front();
 
-      // The known bits of a command that ends as the sequencers stop may clear an edge later
-      if (ev.known_dropped_at_disable[d] && (ev.completed[d][kVr] || ev.completed[d][kCg] || ev.fault_cause[d]))
+      // Known bits of a command that ends as the sequencers stop may clear an edge later
+      if (ev.known_dropped_at_disable[d] && model_.domain[d].outstanding()) {
         skip_known_[d] = true;
+        late_clear_[d] = ev.before_disable_clear[d];
+      }
 
       const uint8_t cause = ev.fault_cause[d];
       if (cause == kCauseVrAccept) cover_.hit("fault vr accept timeout");
@@ -937,6 +953,7 @@ class Bench {
   std::vector<std::deque<Decision>> history_ = std::vector<std::deque<Decision>>(kDomains);
   std::vector<Streak> streak_ = std::vector<Streak>(kDomains);
   std::array<bool, kDomains> skip_known_{};
+  std::array<DomainModel, kDomains> late_clear_{};
   std::array<bool, kDomains> unsynced_{};
   std::array<bool, kDomains> resync_{};
   bool stray_now_ = false;
@@ -947,6 +964,8 @@ class Bench {
                            "ENABLE or a command outstanding in the cycle before",
                            "ENABLE in the cycle before or a command outstanding in the same cycle"}};
   Reading target_reading_{"status target", {"i_domain_target of the same cycle", "i_domain_target of the cycle before"}};
+  Reading clear_reading_{"known bits at disable",
+                         {"cleared at the edge the last command ends", "cleared an edge after the last command ends"}};
   Reading boot_reading_{"o_nominal_vid while unknown", {"DVFS_BOOT_VID of the same cycle", "DVFS_BOOT_VID of the cycle before"}};
   bool prev_busy_ = false;
   bool stray_burst_ = false;
