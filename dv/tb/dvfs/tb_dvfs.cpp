@@ -464,6 +464,10 @@ class Bench {
     const Outputs after = read_outputs();
     if (after.valid != out_.valid || after.code != out_.code)
       fail("a command output changed with the inputs of the same cycle");
+
+    // The event pulses may depend on this cycle's responses and ready
+    out_.fault_set = after.fault_set;
+    out_.stray_event = after.stray_event;
     if (cycle_ >= trace_from_ && cycle_ <= trace_to_) trace();
     record_decisions_and_step();
     respond_and_tick(false);
