@@ -54,7 +54,14 @@ module wk_sense_site
   count_t                                           same_r;
   count_t                                           good_nxt;
   count_t                                           good_r;
+  count_t                                           miss_inc;
+  count_t                                           same_inc;
   count_t                                           good_inc;
+  logic                                             code_same;
+  logic                                             miss_full;
+  logic                                             same_full;
+  logic                                             held_full;
+  logic                                             good_full;
   count_t                                           good_target;
   logic                                             fault_nxt;
   logic                                             fault_r;
@@ -109,7 +116,12 @@ module wk_sense_site
     end
   end
 
-  // Update the missing and stuck counts for this cycle
+  // Step the counts for this cycle
+  assign miss_inc  = (miss_r == COUNT_MAX) ? miss_r : miss_r + 1'b1;
+  assign same_inc  = (same_r == COUNT_MAX) ? same_r : same_r + 1'b1;
+  assign good_inc  = (good_r == COUNT_MAX) ? good_r : good_r + 1'b1;
+  assign code_same = i_code == last_code_r;
+
   always_comb begin
     last_code_nxt = last_code_r;
     miss_nxt = '0;
@@ -117,25 +129,26 @@ module wk_sense_site
     if (enable_r) begin
       if (i_valid) begin
         last_code_nxt = i_code;
-        if (i_code == last_code_r) begin
-          same_nxt = (same_r == COUNT_MAX) ? same_r : same_r + 1'b1;
-        end
+        if (code_same) same_nxt = same_inc;
       end else begin
-        miss_nxt = (miss_r == COUNT_MAX) ? miss_r : miss_r + 1'b1;
+        miss_nxt = miss_inc;
         same_nxt = same_r;
       end
     end
   end
 
-  assign miss_cond = enable_r && (i_fault_cfg.miss_limit != '0) &&
-      (miss_nxt >= i_fault_cfg.miss_limit);
-  assign stuck_cond = enable_r && (i_fault_cfg.stuck_limit != '0) &&
-      (same_nxt >= i_fault_cfg.stuck_limit);
+  // Compare the stepped counts with the limits from registers only, so that the
+  // sample's valid bit and code select among finished results late in the cycle
+  assign good_target = (i_fault_cfg.good_limit == '0) ? count_t'(1) : i_fault_cfg.good_limit;
+  assign miss_full   = (i_fault_cfg.miss_limit != '0) && (miss_inc >= i_fault_cfg.miss_limit);
+  assign same_full   = (i_fault_cfg.stuck_limit != '0) && (same_inc >= i_fault_cfg.stuck_limit);
+  assign held_full   = (i_fault_cfg.stuck_limit != '0) && (same_r >= i_fault_cfg.stuck_limit);
+  assign good_full   = good_inc >= good_target;
+
+  assign miss_cond   = enable_r && !i_valid && miss_full;
+  assign stuck_cond  = enable_r && (i_valid ? (code_same && same_full) : held_full);
 
   // Enter fault on a condition, leave it after enough good samples
-  assign good_inc = (good_r == COUNT_MAX) ? good_r : good_r + 1'b1;
-  assign good_target = (i_fault_cfg.good_limit == '0) ? count_t'(1) : i_fault_cfg.good_limit;
-
   always_comb begin
     good_nxt  = '0;
     fault_nxt = 1'b0;
@@ -143,7 +156,7 @@ module wk_sense_site
       if (miss_cond || stuck_cond) begin
         fault_nxt = 1'b1;
       end else if (fault_r && i_valid) begin
-        if (good_inc >= good_target) begin
+        if (good_full) begin
           fault_nxt = 1'b0;
         end else begin
           good_nxt  = good_inc;
