@@ -10,3 +10,6 @@ ELAB_TRUSTED_FLAG ?= --ours
 # Synthesis
 SYNTHESIS ?= gatesyn
 SYNTH_SCRIPT ?= tools/synth.tcl
+
+# Commands that CI checks are on PATH
+TOOL_COMMANDS := poppy gatesyn
