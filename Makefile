@@ -38,7 +38,7 @@ WAIVERS := rtl/wk_pcu.vlt
 SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
 
-.PHONY: all lint test elab formal synth mutants sims tbs clean
+.PHONY: all lint test elab formal synth mutants sims tbs clean tool-list
 all: lint test elab
 
 # Lint each build with Verilator and slang
@@ -72,44 +72,52 @@ $(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: sim_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: sim_$* done in $$(( $$(date +%s) - start )) s"
 
-# Unit testbenches
-TB_BINS := $(ALLOC_CORES:%=$(BUILD)/tb_alloc_%/tb_alloc) $(BUILD)/tb_dvfs/tb_dvfs
+# Unit testbenches, as tb_<unit>_<cores> (tb_dvfs alone is 32 cores)
+TB_SOURCES_alloc = $(wildcard dv/tb/alloc/*.cpp dv/model/alloc_ref*.cpp)
+TB_SOURCES_dvfs = $(wildcard dv/tb/dvfs/*.cpp)
+TB_BINS := $(ALLOC_CORES:%=$(BUILD)/tb_alloc_%/tb_alloc) $(BUILD)/tb_dvfs/tb_dvfs $(BUILD)/tb_dvfs_4/tb_dvfs
 tbs: $(TB_BINS)
 
-$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*)
+# Build one testbench: unit, cores, folder
+define tb_build
 	@mkdir -p $(@D)
 	@rm -f $@
-	@echo "build: tb_alloc_$*"
+	@echo "build: $3"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_alloc -GNUM_CORES=$* $(WAIVERS) -F rtl/wk_pcu.f \
-	  -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$*" \
-	  -Mdir $(@D) -o tb_alloc $(addprefix $(ROOT)/,$(wildcard dv/tb/alloc/*.cpp dv/model/alloc_ref*.cpp)) \
-	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: tb_alloc_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
-	echo "build: tb_alloc_$* done in $$(( $$(date +%s) - start )) s"
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f \
+	  -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$2" \
+	  -Mdir $(@D) -o tb_$1 $(addprefix $(ROOT)/,$(TB_SOURCES_$1)) \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
+endef
+
+$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*)
+	$(call tb_build,alloc,$*,tb_alloc_$*)
+
+$(BUILD)/tb_dvfs_%/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
+	$(call tb_build,dvfs,$*,tb_dvfs_$*)
 
 $(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
-	@mkdir -p $(@D)
-	@rm -f $@
-	@echo "build: tb_dvfs"
-	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_dvfs $(WAIVERS) -F rtl/wk_pcu.f \
-	  -CFLAGS "$(CXX_FLAGS)" \
-	  -Mdir $(@D) -o tb_dvfs $(addprefix $(ROOT)/,$(wildcard dv/tb/dvfs/*.cpp)) \
-	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: tb_dvfs FAILED (log in $(@D)/build.log)"; exit 1; }; \
-	echo "build: tb_dvfs done in $$(( $$(date +%s) - start )) s"
+	$(call tb_build,dvfs,32,tb_dvfs)
 
 # Run the test list; the runner builds what the list needs
 test:
 	@$(PYTHON) dv/run_tests --jobs $(JOBS) --build $(BUILD)
 
-# Structural check of the default build, macro models trusted
+# Structural check of the default build; the macro models are simulation-only, so they
+# are read as trusted files and left out of the checked list
 ELAB_MODELS := $(wildcard rtl/models/*.sv)
 elab: $(BUILD)/elab/elab.ok
 
-$(BUILD)/elab/elab.ok: $(RTL_SOURCES)
+$(BUILD)/elab/design.f: $(RTL_SOURCES)
 	@mkdir -p $(@D)
+	@grep -v '^-F' rtl/builds/default.f > $@ || true
+	@awk '/^[[:space:]]*($$|\/\/|#)/ || /models\// { next } /^[-+]/ { print; next } \
+	  { print "$(ROOT)/rtl/" $$1 }' rtl/wk_pcu.f >> $@
+
+$(BUILD)/elab/elab.ok: $(BUILD)/elab/design.f
 	@echo "elab: $(TOP) default build"
-	@$(ELAB_CHECK) --top $(TOP) $(foreach m,$(ELAB_MODELS),$(ELAB_TRUSTED_FLAG) $(m)) -F rtl/builds/default.f \
+	@$(ELAB_CHECK) --top $(TOP) $(foreach m,$(ELAB_MODELS),$(ELAB_TRUSTED_FLAG) $(m)) -f $< \
 	  > $(@D)/elab.log 2>&1 || { cat $(@D)/elab.log; echo "elab: FAILED"; exit 1; }
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 	@touch $@
@@ -136,6 +144,10 @@ synth:
 # Deliberate test bugs from the mutant table, each in a copy of the tree
 mutants:
 	@$(PYTHON) dv/mutants/run --jobs $(JOBS) --build $(BUILD)
+
+# Commands the targets call, for CI to check
+tool-list:
+	@echo $(VERILATOR) $(SLANG) $(SBY) $(PYTHON) $(TOOL_COMMANDS)
 
 clean:
 	rm -rf $(BUILD)
