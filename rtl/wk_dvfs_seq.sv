@@ -347,6 +347,13 @@ module wk_dvfs_seq
   logic vid_fits_ratio;
   logic cg_issue_safe;
   logic vr_lower_safe;
+  logic codes_fit;
+  logic codes_safe;
+  logic cg_code_fits;
+  logic cg_live;
+  logic vr_live;
+  logic cg_command_safe;
+  logic vr_command_safe;
 
   // Form the checked conditions
   assign vr_stalled = i_rst_n && o_vr_cmd_valid && !i_vr_cmd_ready;
@@ -356,6 +363,13 @@ module wk_dvfs_seq
   assign vid_fits_ratio = supports(i_vf, issue_vid, ratio_r);
   assign cg_issue_safe = v_known_r ? ratio_fits_vid : (issue_ratio <= base_ratio);
   assign vr_lower_safe = f_known_r && (!v_known_r || (issue_vid >= vid_r) || vid_fits_ratio);
+  assign codes_fit = supports(i_vf, vid_r, ratio_r);
+  assign codes_safe = !f_known_r || (v_known_r ? codes_fit : (ratio_r <= base_ratio));
+  assign cg_live = cg_wait_r || (cg_valid_r && !offer_failed_r);
+  assign vr_live = vr_wait_r || (vr_valid_r && !offer_failed_r);
+  assign cg_code_fits = supports(i_vf, vid_r, cg_ratio_r);
+  assign cg_command_safe = v_known_r ? cg_code_fits : (cg_ratio_r <= base_ratio);
+  assign vr_command_safe = f_known_r && supports(i_vf, vr_vid_r, ratio_r);
 
   // Valid and code hold until the transfer
   // verilog_format: off
@@ -377,6 +391,14 @@ module wk_dvfs_seq
 
   // Voltage lowered only under a ratio the new VID supports
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !vr_issue || vr_lower_safe);
+
+  // Acknowledged codes and live commands stay supported
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) codes_safe);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cg_live || cg_command_safe);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !vr_live || vr_command_safe);
+
+  // A domain in fault has no live command
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault_r || (!cg_live && !vr_live));
 
 `endif
 

@@ -1,0 +1,196 @@
+// Proof wrapper for one DVFS sequencer
+
+module fv_dvfs_seq
+  import wk_pkg::*;
+(
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input dvfs_cfg_t                  i_cfg,
+    input vf_entry_t [NUM_LEVELS-1:0] i_vf,
+    input logic                       i_vf_pending,
+    input level_t                     i_target,
+    input logic                       i_fault_clear,
+    input logic                       i_vr_cmd_ready,
+    input logic                       i_vr_rsp_valid,
+    input logic                       i_vr_rsp_error,
+    input logic                       i_vr_apply,
+    input logic                       i_cg_cmd_ready,
+    input logic                       i_cg_rsp_valid,
+    input logic                       i_cg_rsp_error,
+    input logic                       i_cg_apply,
+    input vid_t                       i_start_vid,
+    input ratio_t                     i_start_ratio
+);
+
+  // Owed answers per port, oldest first
+  localparam int QUEUE_DEPTH = 2;
+
+  logic first_r;
+  vid_t plant_vid_r;
+  ratio_t plant_ratio_r;
+  vid_t [QUEUE_DEPTH-1:0] vr_queue_r;
+  ratio_t [QUEUE_DEPTH-1:0] cg_queue_r;
+  logic [1:0] vr_count_r;
+  logic [1:0] cg_count_r;
+
+  logic vr_cmd_valid;
+  vid_t vr_cmd_vid;
+  logic cg_cmd_valid;
+  ratio_t cg_cmd_ratio;
+  vid_t vr_rsp_vid;
+  ratio_t cg_rsp_ratio;
+  vid_t nominal_vid;
+  dvfs_domain_status_t status;
+  logic busy;
+  logic fault_set;
+  logic vr_stray;
+  logic cg_stray;
+
+  logic vr_transfer;
+  logic cg_transfer;
+  logic vr_answer;
+  logic cg_answer;
+  vid_t vr_head;
+  ratio_t cg_head;
+  vid_t plant_vid_nxt;
+  ratio_t plant_ratio_nxt;
+  logic table_ordered;
+  logic plant_safe;
+  logic table_free;
+
+  wk_dvfs_seq #(
+      .HAS_CORES(1'b1)
+  ) u_seq (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_cfg         (i_cfg),
+      .i_vf          (i_vf),
+      .i_vf_pending  (i_vf_pending),
+      .i_target      (i_target),
+      .i_fault_clear (i_fault_clear),
+      .o_vr_cmd_valid(vr_cmd_valid),
+      .o_vr_cmd_vid  (vr_cmd_vid),
+      .i_vr_cmd_ready(i_vr_cmd_ready),
+      .i_vr_rsp_valid(i_vr_rsp_valid),
+      .i_vr_rsp_vid  (vr_rsp_vid),
+      .i_vr_rsp_error(i_vr_rsp_error),
+      .o_cg_cmd_valid(cg_cmd_valid),
+      .o_cg_cmd_ratio(cg_cmd_ratio),
+      .i_cg_cmd_ready(i_cg_cmd_ready),
+      .i_cg_rsp_valid(i_cg_rsp_valid),
+      .i_cg_rsp_ratio(cg_rsp_ratio),
+      .i_cg_rsp_error(i_cg_rsp_error),
+      .o_nominal_vid (nominal_vid),
+      .o_status      (status),
+      .o_busy        (busy),
+      .o_fault_set   (fault_set),
+      .o_vr_stray    (vr_stray),
+      .o_cg_stray    (cg_stray)
+  );
+
+  // Ratio r is supported by VID v under the table
+  function automatic logic supports(input vf_entry_t [NUM_LEVELS-1:0] table_in, input vid_t vid,
+                                    input ratio_t ratio);
+    logic found;
+    found = (ratio <= table_in[0].ratio);
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      if ((table_in[level].vid <= vid) && (table_in[level].ratio >= ratio)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
+  // Decode the responders
+  assign vr_transfer = i_rst_n && vr_cmd_valid && i_vr_cmd_ready;
+  assign cg_transfer = i_rst_n && cg_cmd_valid && i_cg_cmd_ready;
+  assign vr_answer = i_vr_rsp_valid && (vr_count_r != 2'd0);
+  assign cg_answer = i_cg_rsp_valid && (cg_count_r != 2'd0);
+  assign vr_head = vr_queue_r[0];
+  assign cg_head = cg_queue_r[0];
+
+  // Apply a command early, or at a clean answer
+  always_comb begin
+    plant_vid_nxt = plant_vid_r;
+    if ((vr_count_r != 2'd0) && (i_vr_apply || (vr_answer && !i_vr_rsp_error))) begin
+      plant_vid_nxt = vr_head;
+    end
+    plant_ratio_nxt = plant_ratio_r;
+    if ((cg_count_r != 2'd0) && (i_cg_apply || (cg_answer && !i_cg_rsp_error))) begin
+      plant_ratio_nxt = cg_head;
+    end
+  end
+
+  // Answer with the code in force
+  assign vr_rsp_vid   = plant_vid_nxt;
+  assign cg_rsp_ratio = plant_ratio_nxt;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    if (first_r) begin
+      plant_vid_r <= i_start_vid;
+      plant_ratio_r <= i_start_ratio;
+      vr_count_r <= 2'd0;
+      cg_count_r <= 2'd0;
+    end else begin
+      plant_vid_r   <= plant_vid_nxt;
+      plant_ratio_r <= plant_ratio_nxt;
+      if (vr_answer) begin
+        vr_queue_r[0] <= vr_queue_r[1];
+      end
+      if (vr_transfer) begin
+        vr_queue_r[vr_count_r-2'(vr_answer)] <= vr_cmd_vid;
+      end
+      vr_count_r <= vr_count_r + 2'(vr_transfer) - 2'(vr_answer);
+      if (cg_answer) begin
+        cg_queue_r[0] <= cg_queue_r[1];
+      end
+      if (cg_transfer) begin
+        cg_queue_r[cg_count_r-2'(cg_answer)] <= cg_cmd_ratio;
+      end
+      cg_count_r <= cg_count_r + 2'(cg_transfer) - 2'(cg_answer);
+    end
+  end
+
+  initial first_r = 1'b1;
+
+  always_comb begin
+    table_ordered = 1'b1;
+    for (int level = 1; level < NUM_LEVELS; level++) begin
+      if ((i_vf[level].vid < i_vf[level-1].vid) || (i_vf[level].ratio < i_vf[level-1].ratio)) begin
+        table_ordered = 1'b0;
+      end
+    end
+  end
+
+  assign plant_safe = supports(i_vf, plant_vid_r, plant_ratio_r);
+  assign table_free = i_vf_pending && !busy && !status.v_known && !status.f_known;
+
+  // Start in reset from a supported operating point of a fixed, ordered table
+  assume property (@(posedge i_clk) !first_r || !i_rst_n);
+  assume property (@(posedge i_clk) !first_r || supports(i_vf, i_start_vid, i_start_ratio));
+  assume property (@(posedge i_clk) !first_r || (i_start_vid >= i_vf[0].vid));
+  assume property (@(posedge i_clk) table_ordered);
+
+`ifdef PLANT_CHECK
+  // Hold the table, since a new table may leave the plant unsupported until resynchronized
+  assume property (@(posedge i_clk) first_r || (i_vf == $past(i_vf)));
+`else
+  // Change the table only while pending, idle and with both codes unknown
+  assume property (@(posedge i_clk) first_r || (i_vf == $past(i_vf)) || $past(table_free));
+`endif
+
+  // Answer only owed commands, in order, never past the queue
+  assume property (@(posedge i_clk) !i_vr_rsp_valid || (vr_count_r != 2'd0));
+  assume property (@(posedge i_clk) !i_cg_rsp_valid || (cg_count_r != 2'd0));
+  assume property (@(posedge i_clk) !i_vr_cmd_ready || (vr_count_r < 2'(QUEUE_DEPTH)) ||
+                   i_vr_rsp_valid);
+  assume property (@(posedge i_clk) !i_cg_cmd_ready || (cg_count_r < 2'(QUEUE_DEPTH)) ||
+                   i_cg_rsp_valid);
+
+`ifdef PLANT_CHECK
+  // Keep every frequency in force supported by the voltage in force
+  assert property (@(posedge i_clk) first_r || plant_safe);
+`endif
+
+endmodule
