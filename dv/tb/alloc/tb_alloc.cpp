@@ -175,7 +175,8 @@ class Bench {
   }
 
   // One pass: start, optional request scramble, wait for o_done, compare
-  wk::AllocResult pass(const Stimulus& s, const char* name, bool scramble = true) {
+  wk::AllocResult pass(const Stimulus& given, const char* name, bool scramble = true) {
+    const Stimulus s = fit_quantum(given);
     drive(s);
     dut_->i_sample = 1;
     dut_->i_start = 1;
@@ -301,6 +302,29 @@ class Bench {
 
   void set_verbose(bool v) { verbose_ = v; }
 
+  // A boosted grant above 16 bits is outside the specification, so lower the
+  // quantum until no admitted core would pass 65,535
+  Stimulus fit_quantum(const Stimulus& given) const {
+    Stimulus s = given;
+    for (;;) {
+      wk::AllocInput in;
+      in.budget = s.budget;
+      in.quantum = s.quantum;
+      in.min = s.min;
+      in.weight = s.weight;
+      in.power = s.power;
+      in.req_level = s.req_level;
+      in.boost_req = s.boost_req;
+      in.pass_index = pass_index_;
+      in.num_cores = kCores;
+      const wk::AllocResult r = wk::alloc_ref(in);
+      uint32_t sum = 0;
+      for (uint16_t g : r.grant) sum += g;
+      if (sum == r.grant_sum || s.quantum == 0) return s;
+      s.quantum = static_cast<uint16_t>(s.quantum / 2);
+    }
+  }
+
   void print_cycle_histogram() const {
     for (const auto& [cycles, count] : cycle_histogram_) std::printf("  o_cycles %4d: %d passes\n", cycles, count);
   }
@@ -399,12 +423,6 @@ uint32_t minimum_sum(const Stimulus& s) {
   return sum;
 }
 
-// Keep every boosted grant inside 16 bits
-void cap_quantum(Stimulus& s) {
-  const uint16_t top = *std::max_element(s.power.begin(), s.power.end());
-  s.quantum = static_cast<uint16_t>(std::min<uint32_t>(s.quantum, 65535u - top));
-}
-
 Stimulus random_stimulus(std::mt19937_64& rng) {
   Stimulus s = base_stimulus();
   auto pick = [&](uint64_t n) { return rng() % n; };
@@ -462,7 +480,6 @@ Stimulus random_stimulus(std::mt19937_64& rng) {
     default: s.budget = pick(2) ? kBudgetMax : 0; break;
   }
   s.budget = std::min(s.budget, kBudgetMax);
-  cap_quantum(s);
   return s;
 }
 
@@ -518,7 +535,6 @@ int main(int argc, char** argv) {
     for (int c = 0; c < kCores; ++c) s.min[c] = static_cast<uint16_t>(rng() % 65536);
     const uint32_t total_min = minimum_sum(s);
     s.budget = total_min ? static_cast<uint32_t>(rng() % total_min) : 0;
-    cap_quantum(s);
     bench.pass(s, "budget below minimums");
     bench.idle(1 + static_cast<int>(rng() % 5));
   }
@@ -608,6 +624,18 @@ int main(int argc, char** argv) {
     bench.pass(s, "widest values");
   }
   step("widest values");
+
+  // Boost at the top of the budget range, where running sum plus quantum passes 22 bits
+  for (uint16_t quantum : {uint16_t(100), uint16_t(63), uint16_t(64), uint16_t(65535)}) {
+    Stimulus s = base_stimulus();
+    s.power.fill(65535);
+    s.req_level.assign(kCores, 7);
+    s.boost_req.assign(kCores, true);
+    s.quantum = quantum;
+    s.budget = kBudgetMax;
+    bench.pass(s, "boost at the budget top");
+  }
+  step("boost at the budget top");
 
   // Reset in the middle of a pass, then a pass from index 0
   for (int i = 0; i < 3; ++i) {
