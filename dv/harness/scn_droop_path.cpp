@@ -551,9 +551,10 @@ WK_SCENARIO(droop_bound, "throttle latency of every crossing from a quiet supply
       if (level == 1) code = std::max(code, code_at_or_above(reference - setup[site].thresh2));
       sensors->cross(site, std::max(code, 0), level, setup[site].mask);
     }
-    ctx.step(4 + ctx.rng() % 6);
+    ctx.step(1 + ctx.rng() % 8);
     for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
-    // Wait for every domain to fall back to 0
+    // Let the crossing reach the outputs, then wait for every domain to fall back to 0
+    ctx.step(2 * kBoundCycles);
     ctx.wait_until(
         [&]() {
           for (int core = 0; core < kNumCores; ++core)
