@@ -13,3 +13,4 @@ SYNTH_SCRIPT ?= tools/synth.tcl
 
 # Commands that CI checks are on PATH
 TOOL_COMMANDS := poppy gatesyn
+SYNTH_SUMMARY ?= grep -E "FLOW-040|FLOW-046|^summary:|^Endpoint" | head -8
