@@ -137,9 +137,13 @@ formal:
 	done; exit $$fail
 
 # Synthesis of the default build at the slow corner
-synth:
+synth: $(BUILD)/elab/design.f
 	@mkdir -p $(BUILD)/synth
-	$(SYNTHESIS) $(SYNTH_SCRIPT) $(ROOT) $(BUILD)/synth
+	@echo "synth: $(TOP) default build, slow corner"
+	@$(SYNTHESIS) $(SYNTH_SCRIPT) $< $(ROOT)/syn/wk_pcu.sdc $(BUILD)/synth $(JOBS) \
+	  > $(BUILD)/synth/synth.log 2>&1 || { tail -30 $(BUILD)/synth/synth.log; echo "synth: FAILED"; exit 1; }
+	@cat $(BUILD)/synth/synth.log | $(SYNTH_SUMMARY) > $(BUILD)/synth/summary.txt
+	@cat $(BUILD)/synth/summary.txt
 
 # Deliberate test bugs from the mutant table, each in a copy of the tree
 mutants:
