@@ -314,6 +314,7 @@ struct Responder {
 struct Profile {
   const char* name = "clean";
   int ready_pct = 70;
+  int delay_min = 1;
   int delay_max = 8;
   int error_pct = 0;
   int drop_pct = 0;
@@ -325,6 +326,7 @@ struct Profile {
   int clear_pct = 3;
   int toggle_pct = 0;
   int stray_clear_pct = 1;
+  bool retime = false;
   uint32_t accept_timeout = 0;
   uint32_t response_timeout = 0;
 };
@@ -377,7 +379,7 @@ class Bench {
          {"fault vr accept timeout", "fault vr response timeout", "fault vr error", "fault cg accept timeout",
           "fault cg response timeout", "fault cg error", "stray with nothing awaited", "stray wrong code while awaited",
           "late answer discarded during resync", "fault clear then resync complete", "fault set wins over clear",
-          "stray clear with an event", "late answer discarded while a command awaits", "stray clear without an event", "stray count saturated",
+          "stray clear with an event", "accept timeout lowered below the count", "response timeout lowered below the count", "late answer discarded while a command awaits", "stray clear without an event", "stray count saturated",
           "disable with a command outstanding", "retarget while waiting for accept",
           "retarget while awaiting an answer", "retarget in fault", "retarget while disabled",
           "retarget while pending", "retarget while idle and running", "response to an empty domain",
@@ -479,6 +481,7 @@ class Bench {
   }
 
   // One line per cycle for debugging
+ public:
   void trace() const {
     std::printf("  trace %llu: en %d pend %d vr v%02x r%02x rsp%02x err%02x | cg v%02x r%02x rsp%02x err%02x | "
                 "fclr %02x sclr %d | fault_set %02x stray %u ev %d active %d\n",
@@ -528,6 +531,18 @@ class Bench {
       cover_.hit("retarget while awaiting an answer");
     else if (!domain_empty(d))
       cover_.hit("retarget while idle and running");
+  }
+
+  // Timeouts rewritten below the count of a waiting command
+  void note_retime() {
+    for (int d = 0; d < kDomains; ++d)
+      for (int p = 0; p < kPorts; ++p) {
+        const PortModel& port = model_.domain[d].port[p];
+        if (port.valid && !port.expired && in_.accept_timeout && port.count >= in_.accept_timeout)
+          cover_.hit("accept timeout lowered below the count");
+        if (port.awaiting && in_.response_timeout && port.count >= in_.response_timeout)
+          cover_.hit("response timeout lowered below the count");
+      }
   }
 
   // Force a stray response on every domain in one cycle
@@ -768,7 +783,7 @@ class Bench {
 
         // Back-pressure with the odd long stall
         if (cycle_ >= r.stall_until && pct(profile_.stall_pct) && rng_() % 50 == 0)
-          r.stall_until = cycle_ + 1 + rng_() % (profile_.accept_timeout ? 2 * profile_.accept_timeout + 4 : 200);
+          r.stall_until = cycle_ + 1 + rng_() % std::min<uint64_t>(300, profile_.accept_timeout ? 2 * profile_.accept_timeout + 4 : 200);
         const bool ready = cycle_ >= r.stall_until && pct(profile_.ready_pct);
         if (ready) in_.ready[p] |= static_cast<uint8_t>(1u << d);
         if (!ready && port.valid && profile_.accept_timeout == 0 && cycle_ + 1 < r.stall_until &&
@@ -909,7 +924,7 @@ class Bench {
           Responder& r = resp_[p][d];
           Responder::Job job;
           job.code = out_.code[p][d];
-          uint64_t delay = 1 + rng_() % profile_.delay_max;
+          uint64_t delay = profile_.delay_min + rng_() % (profile_.delay_max - profile_.delay_min + 1);
           if (late_next_[p][d]) {
             delay = late_next_[p][d];
             late_next_[p][d] = 0;
@@ -995,7 +1010,7 @@ VfTable random_table(std::mt19937_64& rng) {
 
 Profile pick_profile(std::mt19937_64& rng, int index) {
   Profile p;
-  switch (index % 6) {
+  switch (index % 7) {
     case 0:
       p.name = "clean";
       break;
@@ -1018,6 +1033,7 @@ Profile pick_profile(std::mt19937_64& rng, int index) {
       p.accept_timeout = 1 + static_cast<uint32_t>(rng() % 12);
       p.response_timeout = 21 + static_cast<uint32_t>(rng() % 10);
       p.clear_pct = 4;
+      p.retime = true;
       break;
     case 3:
       p.name = "strays";
@@ -1034,6 +1050,15 @@ Profile pick_profile(std::mt19937_64& rng, int index) {
       p.error_pct = 2;
       p.accept_timeout = 40;
       p.response_timeout = 60;
+      break;
+    case 6:
+      // Timeouts whose low bits alone would expire under these stalls
+      p.name = "wide timeouts";
+      p.ready_pct = 30;
+      p.delay_max = 40;
+      p.stall_pct = 60;
+      p.accept_timeout = 0x800000 | (3 + static_cast<uint32_t>(rng() % 4));
+      p.response_timeout = 0x400000 | (5 + static_cast<uint32_t>(rng() % 4));
       break;
     default:
       p.name = "short timeouts";
@@ -1052,7 +1077,7 @@ Profile pick_profile(std::mt19937_64& rng, int index) {
 
 int main(int argc, char** argv) {
   uint64_t seed = 1;
-  int phases = 24;
+  int phases = 28;
   uint64_t trace_from = 1;
   uint64_t trace_to = 0;
   for (int i = 1; i < argc; ++i) {
@@ -1122,12 +1147,65 @@ int main(int argc, char** argv) {
     std::printf("  failures so far %d\n", bench.failures());
   }
 
+  // Timeouts written while commands wait: lowered below the elapsed count, the
+  // command has not been accepted or answered within the new timeout
+  {
+    std::printf("case timeouts written while commands wait\n");
+    if (!bench.drain(20000)) bench.fail("sequencers did not become inactive after disable");
+    Profile stuck;
+    stuck.name = "stuck";
+    stuck.ready_pct = 0;
+    stuck.clear_pct = 0;
+    stuck.retarget_pct = 0;
+    bench.profile() = stuck;
+    in.accept_timeout = 0;
+    in.response_timeout = 0;
+    in.enable = true;
+    for (int i = 0; i < 60; ++i) bench.run_cycle();
+    in.accept_timeout = 10;
+    bench.note_retime();
+    for (int i = 0; i < 10; ++i) bench.run_cycle();
+
+    // Clear the faults and let the level 0 commands go
+    bench.profile().ready_pct = 100;
+    bench.profile().clear_pct = 100;
+    for (int i = 0; i < 30; ++i) bench.run_cycle();
+    if (!bench.drain(20000)) bench.fail("sequencers did not become inactive after disable");
+
+    // Slow answers, then a response timeout below the time already waited
+    Profile slow;
+    slow.name = "slow";
+    slow.ready_pct = 100;
+    slow.delay_min = 80;
+    slow.delay_max = 80;
+    slow.clear_pct = 0;
+    slow.retarget_pct = 0;
+    bench.profile() = slow;
+    in.accept_timeout = 0;
+    in.response_timeout = 0;
+    in.enable = true;
+    for (int i = 0; i < 50; ++i) bench.run_cycle();
+    in.response_timeout = 20;
+    bench.note_retime();
+    for (int i = 0; i < 10; ++i) bench.run_cycle();
+    bench.profile().clear_pct = 100;
+    bench.profile().delay_min = 1;
+    bench.profile().delay_max = 4;
+    for (int i = 0; i < 200; ++i) bench.run_cycle();
+    bench.profile().clear_pct = 3;
+    std::printf("  failures so far %d\n", bench.failures());
+  }
+
   // Phases of mixed traffic
   for (int phase = 0; phase < phases; ++phase) {
     Profile profile = pick_profile(rng, phase);
 
     // Stop, optionally change the table under a pending commit, set timeouts
-    if (!bench.drain(20000)) bench.fail("sequencers did not become inactive after disable");
+    const bool drained = bench.drain(20000);
+    if (!drained) {
+      bench.fail("sequencers did not become inactive after disable");
+      bench.trace();
+    }
     bench.profile() = profile;
     bench.profile().error_pct = 0;
     bench.profile().drop_pct = 0;
@@ -1136,7 +1214,7 @@ int main(int argc, char** argv) {
     in.accept_timeout = profile.accept_timeout;
     in.response_timeout = profile.response_timeout;
     in.boot_vid = static_cast<uint8_t>(rng() % 256);
-    if (phase % 3 == 1) {
+    if (phase % 3 == 1 && drained) {
       in.pending = true;
       for (int i = 0; i < 5; ++i) bench.run_cycle();
       if (rng() % 2) in.enable = true;
@@ -1165,6 +1243,14 @@ int main(int argc, char** argv) {
       }
       if (profile.toggle_pct && bench.pct(profile.toggle_pct) && rng() % 4 == 0) in.enable = !in.enable;
       if (rng() % 3000 == 0) in.boot_vid = static_cast<uint8_t>(rng() % 256);
+
+      // Timeouts rewritten with commands outstanding
+      if (profile.retime && rng() % 400 == 0) {
+        in.accept_timeout = rng() % 4 == 0 ? 0 : 1 + static_cast<uint32_t>(rng() % 12);
+        // Lost answers need a response timeout, so it never becomes 0 here
+        in.response_timeout = 1 + static_cast<uint32_t>(rng() % 30);
+        bench.note_retime();
+      }
       bench.run_cycle();
     }
     // Retargets while disabled and pending
