@@ -99,6 +99,7 @@ module wk_regs
   logic                               loop_pending_r;
   logic                               vf_pending_r;
   logic             [           31:0] timestamp_hi_r;
+  logic                               thermal_r;
 
   // Sense and droop settings
   sense_site_cfg_t  [  NUM_SITES-1:0] site_cfg_r;
@@ -210,7 +211,7 @@ module wk_regs
       SEL_COMMIT: rd_value[1] = loop_pending_r;
       SEL_TIMESTAMP_LO: rd_value = i_timestamp[31:0];
       SEL_TIMESTAMP_HI: rd_value = timestamp_hi_r;
-      SEL_THERMAL: rd_value[0] = i_therm_trip;
+      SEL_THERMAL: rd_value[0] = thermal_r;
 
       SEL_SITE_CTRL, SEL_SITE_CAL, SEL_SITE_THRESH, SEL_SITE_HYST, SEL_SITE_STATUS: begin
         for (int site = 0; site < NUM_SITES; site++) begin
@@ -359,7 +360,9 @@ module wk_regs
       loop_pending_r <= 1'b0;
       vf_pending_r   <= 1'b0;
       timestamp_hi_r <= '0;
+      thermal_r      <= 1'b0;
     end else begin
+      thermal_r    <= i_therm_trip;
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
       irq_r        <= |(irq_status_nxt & irq_enable_nxt);
