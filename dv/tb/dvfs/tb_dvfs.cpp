@@ -379,7 +379,7 @@ class Bench {
          {"fault vr accept timeout", "fault vr response timeout", "fault vr error", "fault cg accept timeout",
           "fault cg response timeout", "fault cg error", "stray with nothing awaited", "stray wrong code while awaited",
           "late answer discarded during resync", "fault clear then resync complete", "fault set wins over clear",
-          "stray clear with an event", "accept timeout lowered below the count", "response timeout lowered below the count", "late answer discarded while a command awaits", "stray clear without an event", "stray count saturated",
+          "stray clear with an event", "fault clear with no fault", "accept timeout lowered below the count", "response timeout lowered below the count", "late answer discarded while a command awaits", "stray clear without an event", "stray count saturated",
           "disable with a command outstanding", "retarget while waiting for accept",
           "retarget while awaiting an answer", "retarget in fault", "retarget while disabled",
           "retarget while pending", "retarget while idle and running", "response to an empty domain",
@@ -829,8 +829,10 @@ class Bench {
     for (int d = 0; d < kDomains; ++d) {
       const bool faulted = model_.domain[d].fault;
       const bool entering = ev.fault_cause[d] != 0;
-      if ((faulted && pct(profile_.clear_pct)) || (entering && pct(50)))
+      const bool idle_clear = !faulted && !entering && rng_() % 200 == 0;
+      if ((faulted && pct(profile_.clear_pct)) || (entering && pct(50)) || idle_clear)
         in_.fault_clear |= static_cast<uint8_t>(1u << d);
+      if (idle_clear) cover_.hit("fault clear with no fault");
       if (entering && ((in_.fault_clear >> d) & 1)) cover_.hit("fault set wins over clear");
     }
     if ((ev.stray_event && pct(profile_.stray_clear_pct * 10)) || pct(profile_.stray_clear_pct)) {
