@@ -122,7 +122,7 @@ $(BUILD)/elab/elab.ok: $(BUILD)/elab/design.f
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 	@touch $@
 
-# Proofs, every job under dv/formal
+# Proofs, every job under dv/formal; a job with tasks must pass every task
 FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
 formal:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found under dv/formal"; exit 1; }
@@ -131,8 +131,9 @@ formal:
 	  unit=$$(basename $$(dirname $$job)); name=$$(basename $$job .sby); \
 	  out=$(BUILD)/formal/$$unit/$$name; mkdir -p $$(dirname $$out); \
 	  echo "formal: $$unit/$$name"; \
-	  if $(SBY) -f -d $$out $$job > $$out.log 2>&1 && grep -q "DONE (PASS" $$out.log; then \
-	    echo "formal: $$unit/$$name PASS"; \
+	  if $(SBY) -f --prefix $$out $$job > $$out.log 2>&1 && grep -q "DONE (PASS" $$out.log \
+	     && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" $$out.log; then \
+	    echo "formal: $$unit/$$name PASS ($$(grep -c 'DONE (PASS' $$out.log) tasks)"; \
 	  else echo "formal: $$unit/$$name FAIL (log in $$out.log)"; fail=1; fi; \
 	done; exit $$fail
 
