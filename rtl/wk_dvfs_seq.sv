@@ -159,6 +159,7 @@ module wk_dvfs_seq
   end
 
   // Advance the regulator port
+  // A command whose accept timed out is not awaited after its transfer, so its answer is stray.
   always_comb begin
     vr_valid_nxt = vr_valid_r;
     vr_vid_nxt   = vr_vid_r;
@@ -168,7 +169,7 @@ module wk_dvfs_seq
       vr_vid_nxt   = issue_vid;
     end else if (vr_transfer) begin
       vr_valid_nxt = 1'b0;
-      vr_wait_nxt  = !offer_failed_r && !accept_expire;
+      vr_wait_nxt  = !offer_failed_r;
     end else if (vr_wait_r && (answered || response_expire)) begin
       vr_wait_nxt = 1'b0;
     end
@@ -184,7 +185,7 @@ module wk_dvfs_seq
       cg_ratio_nxt = issue_ratio;
     end else if (cg_transfer) begin
       cg_valid_nxt = 1'b0;
-      cg_wait_nxt  = !offer_failed_r && !accept_expire;
+      cg_wait_nxt  = !offer_failed_r;
     end else if (cg_wait_r && (answered || response_expire)) begin
       cg_wait_nxt = 1'b0;
     end
@@ -194,10 +195,7 @@ module wk_dvfs_seq
   always_comb begin
     offer_failed_nxt = offer_failed_r;
     elapsed_nxt = elapsed_r;
-    if (vr_issue || cg_issue) begin
-      offer_failed_nxt = 1'b0;
-      elapsed_nxt = DVFS_TIMEOUT_W'(1);
-    end else if (transfer) begin
+    if (vr_issue || cg_issue || transfer) begin
       offer_failed_nxt = 1'b0;
       elapsed_nxt = DVFS_TIMEOUT_W'(1);
     end else if (offer || (waiting && !answered && !response_expire)) begin

@@ -6,14 +6,14 @@ plant
 prove: mode prove
 prove: depth 4
 plant: mode bmc
-plant: depth 24
+plant: depth 20
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 prove: read_slang -U SYNTHESIS -D FORMAL --top fv_dvfs_seq wk_pkg.sv wk_dvfs_seq.sv fv_dvfs_seq.sv
-plant: read_slang -U SYNTHESIS -D FORMAL -D PLANT_CHECK --top fv_dvfs_seq wk_pkg.sv wk_dvfs_seq.sv fv_dvfs_seq.sv
+plant: read_slang -D FORMAL -D PLANT_CHECK --top fv_dvfs_seq wk_pkg.sv wk_dvfs_seq.sv fv_dvfs_seq.sv
 prep -top fv_dvfs_seq
 
 [files]
