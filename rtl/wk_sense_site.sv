@@ -22,6 +22,8 @@ module wk_sense_site
   localparam int POINT_W = CAL_THRESH_W + 1;
   localparam int CAL_INT_W = CAL_FULL_W - CAL_GAIN_FRAC;
   localparam int NUM_FLAGS = 2;
+  localparam int CODE_PRODUCT_W = SENSE_CODE_W + CAL_GAIN_W;
+  localparam int OFFSET_PRODUCT_W = CAL_OFFSET_W + CAL_GAIN_W + 1;
   localparam logic signed [CAL_FULL_W-1:0] ROUND_HALF = CAL_FULL_W'(1) <<< (CAL_GAIN_FRAC - 1);
   localparam logic [FAULT_CNT_W-1:0] COUNT_MAX = '1;
   localparam cal_t CAL_MAX = '1;
@@ -31,59 +33,61 @@ module wk_sense_site
   typedef logic [FAULT_CNT_W-1:0] count_t;
 
   // Preparation stage
-  logic                                             enable_r;
-  logic        [  CAL_GAIN_W-1:0]                   gain_r;
-  full_t                                            bias_nxt;
-  full_t                                            bias_r;
-  point_t      [   NUM_FLAGS-1:0]                   trip_nxt;
-  point_t      [   NUM_FLAGS-1:0]                   trip_r;
-  point_t      [   NUM_FLAGS-1:0]                   release_nxt;
-  point_t      [   NUM_FLAGS-1:0]                   release_r;
-  logic        [CAL_THRESH_W-1:0]                   reference;
-  logic        [   NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
-  logic        [   NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
+  logic                                                 enable_r;
+  logic        [      CAL_GAIN_W-1:0]                   gain_r;
+  logic signed [OFFSET_PRODUCT_W-1:0]                   offset_product;
+  full_t                                                bias_nxt;
+  full_t                                                bias_r;
+  point_t      [       NUM_FLAGS-1:0]                   trip_nxt;
+  point_t      [       NUM_FLAGS-1:0]                   trip_r;
+  point_t      [       NUM_FLAGS-1:0]                   release_nxt;
+  point_t      [       NUM_FLAGS-1:0]                   release_r;
+  logic        [    CAL_THRESH_W-1:0]                   reference;
+  logic        [       NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
+  logic        [       NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
 
   // Input stage and fault counts
-  sense_code_t                                      code_r;
-  logic                                             valid_r;
-  sense_code_t                                      last_code_nxt;
-  sense_code_t                                      last_code_r;
-  count_t                                           miss_nxt;
-  count_t                                           miss_r;
-  count_t                                           same_nxt;
-  count_t                                           same_r;
-  count_t                                           good_nxt;
-  count_t                                           good_r;
-  count_t                                           miss_inc;
-  count_t                                           same_inc;
-  count_t                                           good_inc;
-  logic                                             code_same;
-  logic                                             miss_full;
-  logic                                             same_full;
-  logic                                             held_full;
-  logic                                             good_full;
-  count_t                                           good_target;
-  logic                                             fault_nxt;
-  logic                                             fault_r;
-  logic                                             miss_cond;
-  logic                                             stuck_cond;
-  logic                                             healthy_r;
+  sense_code_t                                          code_r;
+  logic                                                 valid_r;
+  sense_code_t                                          last_code_nxt;
+  sense_code_t                                          last_code_r;
+  count_t                                               miss_nxt;
+  count_t                                               miss_r;
+  count_t                                               same_nxt;
+  count_t                                               same_r;
+  count_t                                               good_nxt;
+  count_t                                               good_r;
+  count_t                                               miss_inc;
+  count_t                                               same_inc;
+  count_t                                               good_inc;
+  logic                                                 code_same;
+  logic                                                 miss_full;
+  logic                                                 same_full;
+  logic                                                 held_full;
+  logic                                                 good_full;
+  count_t                                               good_target;
+  logic                                                 fault_nxt;
+  logic                                                 fault_r;
+  logic                                                 miss_cond;
+  logic                                                 stuck_cond;
+  logic                                                 healthy_r;
 
   // Calibration stage
-  full_t                                            full_nxt;
-  full_t                                            full_r;
-  logic                                             valid_full_r;
-  logic                                             healthy_full_r;
+  logic        [  CODE_PRODUCT_W-1:0]                   code_product;
+  full_t                                                full_nxt;
+  full_t                                                full_r;
+  logic                                                 valid_full_r;
+  logic                                                 healthy_full_r;
 
   // Comparator and output stage
-  logic        [   NUM_FLAGS-1:0]                   below_trip;
-  logic        [   NUM_FLAGS-1:0]                   above_release;
-  logic        [   NUM_FLAGS-1:0]                   flags_nxt;
-  logic        [   NUM_FLAGS-1:0]                   flags_r;
-  logic signed [   CAL_INT_W-1:0]                   cal_int;
-  cal_t                                             cal_nxt;
-  cal_t                                             cal_r;
-  logic                                             cal_valid_r;
+  logic        [       NUM_FLAGS-1:0]                   below_trip;
+  logic        [       NUM_FLAGS-1:0]                   above_release;
+  logic        [       NUM_FLAGS-1:0]                   flags_nxt;
+  logic        [       NUM_FLAGS-1:0]                   flags_r;
+  logic signed [       CAL_INT_W-1:0]                   cal_int;
+  cal_t                                                 cal_nxt;
+  cal_t                                                 cal_r;
+  logic                                                 cal_valid_r;
 
   // Prepare the reference, trip and release points
   assign reference = {i_nominal_vid[i_cfg.home], VID_TO_CAL_SHIFT'(0)};
@@ -98,7 +102,8 @@ module wk_sense_site
   end
 
   // Fold the offset and the rounding half into one constant
-  assign bias_nxt = ROUND_HALF - CAL_FULL_W'(i_cfg.offset * $signed({1'b0, i_cfg.gain}));
+  assign offset_product = i_cfg.offset * $signed({1'b0, i_cfg.gain});
+  assign bias_nxt = ROUND_HALF - full_t'(offset_product);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -191,7 +196,8 @@ module wk_sense_site
   end
 
   // Calibrate at full precision
-  assign full_nxt = CAL_FULL_W'($signed({1'b0, code_r}) * $signed({1'b0, gain_r})) + bias_r;
+  assign code_product = code_r * gain_r;
+  assign full_nxt = full_t'(code_product) + bias_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
