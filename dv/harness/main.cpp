@@ -98,8 +98,11 @@ int main(int argc, char** argv) {
     usage();
     return finish(name, error);
   }
-  if (name == "resonance" || name == "cap-step") {
-    return finish(name, "the spectrum, detection and capping units are not built in this release");
+  if (name == "resonance") {
+    return finish(name, "the spectrum path and resonance detection are not built in this release");
+  }
+  if (name == "cap-step") {
+    return finish(name, "telemetry and power capping are not built in this release");
   }
 
   // Find the scenario
@@ -122,6 +125,10 @@ int main(int argc, char** argv) {
   try {
     ctx.reset(4);
     found->fn(ctx);
+
+    // Hooks may hold the scenario's locals, so drop them before the tail cycles
+    ctx.before_edge.clear();
+    ctx.after_edge.clear();
     ctx.step(8);
   } catch (const wk::Abort& abort) {
     reason = abort.what();

@@ -10,6 +10,21 @@ WK_SCENARIO(dvfs_ramp, "ramps across every level, retargets mid-ramp, random bac
   CommandLog log;
   log.attach(ctx);
 
+  // Count passes that change a target while a command is in flight
+  uint64_t retargets = 0;
+  std::vector<uint16_t> grants;
+  ctx.after_edge.push_back([&](const PortSample& s) {
+    if (!grants.empty() && s.core_grant != grants) {
+      for (int d = 0; d < kNumDomains; ++d) {
+        if (s.vr_cmd_valid[d] || s.cg_cmd_valid[d] || !ctx.plants.vr[d].idle() || !ctx.plants.cg[d].idle()) {
+          ++retargets;
+          break;
+        }
+      }
+    }
+    grants = s.core_grant;
+  });
+
   // Step up one level per period, then down
   ctx.info("stepping up and down one level per period");
   for (int step = 0; step < 15; ++step) {
@@ -68,6 +83,8 @@ WK_SCENARIO(dvfs_ramp, "ramps across every level, retargets mid-ramp, random bac
                   !(state & WK_PCU_DOMAIN_STATE_FAULT),
               "domain %d state 0x%08x does not show level %d", d, state, final_levels[d]);
   }
-  ctx.info("%zu commands transferred", log.entries.size());
+  ctx.info("%zu commands transferred, %llu passes ended with a command in flight", log.entries.size(),
+           static_cast<unsigned long long>(retargets));
+  ctx.check(retargets > 0, "no pass ended during a ramp; the retarget case was missed");
   ctx.check(log.entries.size() > 200, "too few commands (%zu) for a ramp test", log.entries.size());
 }

@@ -1,0 +1,125 @@
+// Harness invariant checks fed with planted faults
+#include "scenario_util.h"
+
+namespace {
+
+struct Bench {
+  wk::Plants plants;
+  wk::Mirror mirror;
+  wk::Checks checks;
+  wk::PortSample s;
+  uint64_t cycle = 0;
+
+  Bench() {
+    s.rst_n = false;
+    edge();
+    s.rst_n = true;
+  }
+
+  void edge() {
+    s.cycle = cycle++;
+    mirror.edge(s);
+    checks.edge(s, plants, mirror);
+  }
+};
+
+}  // namespace
+
+WK_SCENARIO(harness_selftest, "the harness invariants fire on planted faults", 1000) {
+  using namespace wk;
+  const VfTable table = standard_table();
+  auto expect_fire = [&](Bench& bench, const char* what) {
+    ctx.check(bench.checks.violations > 0, "planted fault not caught: %s", what);
+    if (bench.checks.violations) ctx.info("caught: %s", bench.checks.messages.front().c_str());
+  };
+  auto expect_quiet = [&](Bench& bench, const char* what) {
+    ctx.check(bench.checks.violations == 0, "false alarm: %s (%s)", what,
+              bench.checks.messages.empty() ? "" : bench.checks.messages.front().c_str());
+  };
+
+  // Frequency above what the voltage supports
+  {
+    Bench bench;
+    bench.plants.set_domain(0, table[0].vid, table[0].ratio);
+    bench.checks.note_table(table, bench.plants);
+    bench.edge();
+    expect_quiet(bench, "level 0 codes");
+    bench.plants.set_domain(0, table[2].vid, table[3].ratio);
+    bench.edge();
+    expect_fire(bench, "ratio of level 3 on the voltage of level 2");
+  }
+
+  // Table change: excused until supported, but the voltage may not fall meanwhile
+  {
+    Bench bench;
+    bench.plants.set_domain(1, table[5].vid, table[5].ratio);
+    bench.checks.note_table(table, bench.plants);
+    VfTable raised = table;
+    for (int l = 3; l < kNumLevels; ++l) raised[l].vid = static_cast<uint8_t>(raised[l].vid + 10);
+    bench.checks.note_table(raised, bench.plants);
+    bench.edge();
+    expect_quiet(bench, "unsupported state left by a table change");
+    bench.plants.vr[1].value -= 1;
+    bench.edge();
+    expect_fire(bench, "voltage lowered before the frequency was brought into the new table");
+  }
+
+  // Grants above the budget in force
+  {
+    Bench bench;
+    bench.mirror.budget_shadow = 100;
+    bench.mirror.loop_pending = true;
+    while (!bench.mirror.strobe) bench.edge();
+    for (int i = 0; i < 1100; ++i) bench.edge();
+    expect_quiet(bench, "zero grants");
+    bench.s.core_grant[0] = 60;
+    bench.s.core_grant[kNumCores - 1] = 41;
+    bench.edge();
+    expect_fire(bench, "grants of 101 against a budget of 100");
+  }
+
+  // Command changed or dropped before ready, and both ports valid at once
+  {
+    Bench bench;
+    bench.s.vr_cmd_valid[2] = true;
+    bench.s.vr_cmd_vid[2] = 130;
+    bench.edge();
+    bench.s.vr_cmd_vid[2] = 131;
+    bench.edge();
+    expect_fire(bench, "regulator code changed before ready");
+  }
+  {
+    Bench bench;
+    bench.s.cg_cmd_valid[3] = true;
+    bench.edge();
+    bench.s.cg_cmd_valid[3] = false;
+    bench.edge();
+    expect_fire(bench, "clock command withdrawn before ready");
+  }
+  {
+    Bench bench;
+    bench.s.vr_cmd_valid[4] = true;
+    bench.s.cg_cmd_valid[4] = true;
+    bench.edge();
+    expect_fire(bench, "both ports of one domain valid");
+  }
+
+  // Outputs after a reset edge
+  {
+    Bench bench;
+    bench.s.rst_n = false;
+    bench.edge();
+    bench.s.rst_n = true;
+    bench.s.core_throttle[0] = 2;
+    bench.edge();
+    expect_fire(bench, "throttle high after a reset edge");
+  }
+
+  // APB read data outside a completed read
+  {
+    Bench bench;
+    bench.s.prdata = 0x1;
+    bench.edge();
+    expect_fire(bench, "PRDATA not 0 while PREADY is low");
+  }
+}
