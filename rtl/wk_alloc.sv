@@ -96,6 +96,8 @@ module wk_alloc
   // Lane and tree signals
   logic    [     NUM_CORES-1:0][       ACC_W-1:0] leaf;
   logic    [     NUM_CORES-1:0][       POWER_W:0] lane_grant;
+  power_t  [     NUM_CORES-1:0]                   lane_min;
+  logic    [     NUM_CORES-1:0][       ACC_W-1:0] lane_held;
   logic    [         SUM_W-1:0]                   tree_sum;
   logic    [     TAP_NODES-1:0][       SUM_W-1:0] tree_tap;
   power_t  [     NUM_CORES-1:0]                   demand;
@@ -185,7 +187,9 @@ module wk_alloc
         .i_leaf_min  (leaf_min),
         .i_leaf_grant(leaf_grant),
         .o_leaf      (leaf[core]),
-        .o_grant     (lane_grant[core])
+        .o_grant     (lane_grant[core]),
+        .o_min       (lane_min[core]),
+        .o_held      (lane_held[core])
     );
   end
 
@@ -207,7 +211,8 @@ module wk_alloc
     fits_r <= (tree_sum <= target_r);
   end
 
-  // Choose the fill or the scale from the sum of minimums
+  // Choose the fill or the scale from the sum of minimums. The scale target
+  // fits SUM_W because a scaled pass has a budget below the minimum sum.
   always_ff @(posedge i_clk) begin
     if ((state_r == ST_MIN_SUM) && sum_ready) begin
       if (SUM_W'(budget_r) < tree_sum) begin
@@ -416,44 +421,132 @@ module wk_alloc
 
   assign o_busy = (state_r != ST_IDLE);
 
-  // Assertions
+  // Assertions in one-expression form, so that the proof reads them too.
+  // They are kept out of synthesis but not out of the proof, which defines
+  // SYNTHESIS as well as FORMAL.
 `ifndef SYNTHESIS
-  logic [BUDGET_W+TREE_LEVELS-1:0] grant_total;
+  `define WK_ALLOC_CHECKS
+`elsif FORMAL
+  `define WK_ALLOC_CHECKS
+`endif
 
+`ifdef WK_ALLOC_CHECKS
+  localparam int TOTAL_W = BUDGET_W + TREE_LEVELS + 1;
+
+  logic [TOTAL_W-1:0] grant_total;
+  logic [TOTAL_W-1:0] min_total;
+  logic [TOTAL_W-1:0] lane_total;
+  logic [TOTAL_W-1:0] boost_total;
+  logic [  SUM_W-1:0] held_total;
+  logic               lane_wide;
+  logic               in_search;
+  logic               before_walk;
+  logic               in_walk;
+  logic               after_grant;
+  logic               done_prev_r;
+
+  // Sum the grants, minimums and accepted terms
   always_comb begin
     grant_total = '0;
+    min_total   = '0;
+    lane_total  = '0;
+    boost_total = '0;
+    held_total  = '0;
+    lane_wide   = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      grant_total += (BUDGET_W + TREE_LEVELS)'(o_core_grant[core]);
+      grant_total += TOTAL_W'(o_core_grant[core]);
+      min_total += TOTAL_W'(lane_min[core]);
+      lane_total += TOTAL_W'(lane_grant[core]);
+      boost_total += ack_r[core] ? TOTAL_W'(quantum_r) : '0;
+      held_total += SUM_W'(lane_held[core]);
+      lane_wide |= lane_grant[core][POWER_W];
     end
   end
 
+  assign in_search = (state_r == ST_INIT) || (state_r == ST_SEARCH) || (state_r == ST_GRANT);
+  assign before_walk = (state_r == ST_REQ) || (state_r == ST_DEMAND) || (state_r == ST_MIN_SUM) ||
+      in_search || (state_r == ST_GRANT_SUM);
+  assign in_walk = (state_r == ST_WALK) || (state_r == ST_BOOST);
+  assign after_grant = (state_r == ST_GRANT_SUM) || (state_r == ST_DOMAIN_SUM) ||
+      (state_r == ST_TARGET) || (state_r == ST_FINISH);
+
+  // Registered grants within the registered budget
   a_grant_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_total <= (BUDGET_W + TREE_LEVELS)'(o_budget));
+  assert property (@(posedge i_clk) !i_rst_n || (grant_total <= TOTAL_W'(o_budget)));
 
   a_grant_sum_reg :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_grant_sum <= o_budget);
+  assert property (@(posedge i_clk) !i_rst_n || (o_grant_sum <= o_budget));
 
-  a_fill_sum :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ((state_r == ST_GRANT_SUM) && sum_ready) |-> (tree_sum <= SUM_W'(budget_r)));
+  // Search targets and the accepted terms
+  a_fill_target :
+  assert property (@(posedge i_clk) !i_rst_n || !in_search || scaled_r ||
+      ((min_total <= TOTAL_W'(budget_r)) &&
+       (target_r == (SUM_W'(budget_r) - SUM_W'(min_total)) << FILL_SHIFT)));
+
+  a_scale_target :
+  assert property (@(posedge i_clk) !i_rst_n || !in_search || !scaled_r ||
+      (target_r == SUM_W'(budget_r) << SCALE_SHIFT));
+
+  a_search_fits :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_SEARCH && state_r != ST_GRANT) ||
+      (held_total <= target_r));
+
+  // Grants and the boost walk
+  a_ack_clear :
+  assert property (@(posedge i_clk) !i_rst_n || !before_walk || (ack_r == '0));
+
+  a_grants_narrow :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      !(in_walk || (state_r == ST_GRANT_SUM)) || !lane_wide);
+
+  a_grants_fit :
+  assert property (@(posedge i_clk) !i_rst_n || !after_grant || (lane_total <= TOTAL_W'(budget_r)));
+
+  a_walk_balance :
+  assert property (@(posedge i_clk) !i_rst_n || !in_walk ||
+      (lane_total + boost_total + TOTAL_W'(headroom_r) == TOTAL_W'(budget_r)));
+
+  a_walk_length :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_WALK) ||
+      ((wait_r < WAIT_W'(NUM_CORES)) && (walk_ptr_r != '0) &&
+       ((walk_ptr_r & (walk_ptr_r - 1'b1)) == '0)));
+
+  a_start_onehot :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      ((start_ptr_r != '0) && ((start_ptr_r & (start_ptr_r - 1'b1)) == '0)));
+
+  a_grant_total :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_TARGET && state_r != ST_FINISH) ||
+      (TOTAL_W'(grant_sum_r) == lane_total));
+
+  // Handshake
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      done_prev_r <= 1'b0;
+    end else begin
+      done_prev_r <= o_done;
+    end
+  end
 
   a_done_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done);
+  assert property (@(posedge i_clk) !i_rst_n || !done_prev_r || !o_done);
 
   a_start_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> !o_busy);
+  assert property (@(posedge i_clk) !i_rst_n || !i_start || !o_busy);
 
+  // Empty domains
   for (genvar domain = 0; domain < NUM_DOMAINS; domain++) begin : g_empty_check
     if (domain_cores(domain, NUM_CORES) == 0) begin : g_empty
       a_empty_grants :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (state_r == ST_TARGET) |-> (dom_sum_r[domain] == '0));
+      assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_TARGET) ||
+          (dom_sum_r[domain] == '0));
 
       a_empty_levels :
-      assert property (@(posedge i_clk) disable iff (!i_rst_n)
-          (o_domain_target[domain] == '0) && (o_domain_req[domain] == '0));
+      assert property (@(posedge i_clk) !i_rst_n ||
+          ((o_domain_target[domain] == '0) && (o_domain_req[domain] == '0)));
     end
   end
 `endif
+  `undef WK_ALLOC_CHECKS
 
 endmodule

@@ -22,7 +22,9 @@ module wk_alloc_lane
     input  logic                i_leaf_min,
     input  logic                i_leaf_grant,
     output logic    [ACC_W-1:0] o_leaf,
-    output logic    [POWER_W:0] o_grant
+    output logic    [POWER_W:0] o_grant,
+    output power_t              o_min,
+    output logic    [ACC_W-1:0] o_held
 );
 
   localparam int LAMBDA_W = LAMBDA_INT_W + LAMBDA_FRAC_W;
@@ -120,5 +122,9 @@ module wk_alloc_lane
   end
 
   assign o_grant = grant_r;
+
+  // Expose the minimum and the accepted term for the allocator's checks
+  assign o_min   = min_r;
+  assign o_held  = (i_scaled || acc_r < ACC_W'(excess_fixed)) ? acc_r : ACC_W'(excess_fixed);
 
 endmodule
