@@ -14,6 +14,9 @@
 #include "alloc_ref.h"
 #include "vbits.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef WK_NUM_CORES
 #define WK_NUM_CORES 32
@@ -80,6 +83,16 @@ class Bench {
   }
 
   ~Bench() { dut_->final(); }
+
+  // Line and branch counts, when built with coverage
+  void write_coverage(const std::string& path) {
+#if VM_COVERAGE
+    context_->coveragep()->write(path.c_str());
+    std::printf("coverage written to %s\n", path.c_str());
+#else
+    (void)path;
+#endif
+  }
 
   std::mt19937_64& rng() { return rng_; }
   int failures() const { return failures_; }
@@ -489,6 +502,7 @@ int main(int argc, char** argv) {
   uint64_t seed = 1;
   int random_passes = 1500;
   bool verbose = false;
+  std::string coverage_path = "coverage.dat";
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc)
       seed = std::strtoull(argv[++i], nullptr, 0);
@@ -496,6 +510,8 @@ int main(int argc, char** argv) {
       random_passes = std::atoi(argv[++i]);
     else if (!std::strcmp(argv[i], "--verbose"))
       verbose = true;
+    else if (!std::strcmp(argv[i], "--coverage") && i + 1 < argc)
+      coverage_path = argv[++i];
   }
   std::printf("tb_alloc: NUM_CORES %d seed %llu random passes %d\n", kCores,
               static_cast<unsigned long long>(seed), random_passes);
@@ -672,6 +688,7 @@ int main(int argc, char** argv) {
       !seen.target_below_request)
     bench.fail("a kind of pass was never exercised");
 
+  bench.write_coverage(coverage_path);
   const int failures = bench.failures() + self_failures;
   std::printf("%s: tb_alloc NUM_CORES %d seed %llu, %d failures\n", failures ? "FAIL" : "PASS", kCores,
               static_cast<unsigned long long>(seed), failures);

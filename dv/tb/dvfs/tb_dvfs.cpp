@@ -16,6 +16,9 @@
 #include "Vwk_dvfs.h"
 #include "vbits.h"
 #include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
 
 #ifndef WK_NUM_CORES
 #define WK_NUM_CORES 32
@@ -391,6 +394,16 @@ class Bench {
   }
 
   ~Bench() { dut_->final(); }
+
+  // Line and branch counts, when built with coverage
+  void write_coverage(const std::string& path) {
+#if VM_COVERAGE
+    context_->coveragep()->write(path.c_str());
+    std::printf("coverage written to %s\n", path.c_str());
+#else
+    (void)path;
+#endif
+  }
 
   std::mt19937_64& rng() { return rng_; }
   int failures() const { return failures_; }
@@ -1082,11 +1095,14 @@ int main(int argc, char** argv) {
   int phases = 28;
   uint64_t trace_from = 1;
   uint64_t trace_to = 0;
+  std::string coverage_path = "coverage.dat";
   for (int i = 1; i < argc; ++i) {
     if (!std::strcmp(argv[i], "--seed") && i + 1 < argc)
       seed = std::strtoull(argv[++i], nullptr, 0);
     else if (!std::strcmp(argv[i], "--phases") && i + 1 < argc)
       phases = std::atoi(argv[++i]);
+    else if (!std::strcmp(argv[i], "--coverage") && i + 1 < argc)
+      coverage_path = argv[++i];
     else if (!std::strcmp(argv[i], "--trace") && i + 2 < argc) {
       trace_from = std::strtoull(argv[++i], nullptr, 0);
       trace_to = std::strtoull(argv[++i], nullptr, 0);
@@ -1301,6 +1317,7 @@ int main(int argc, char** argv) {
   if (missed) bench.fail(std::to_string(missed) + " cover points never reached");
 
   std::printf("cycles %llu\n", static_cast<unsigned long long>(bench.cycle()));
+  bench.write_coverage(coverage_path);
   if (bench.failures()) {
     std::printf("failures by kind:\n");
     bench.print_failure_kinds();
