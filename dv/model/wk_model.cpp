@@ -180,7 +180,7 @@ void Model::observe_pass(const PortSample& s) {
         error(s.cycle, "pass results not seen within " + std::to_string(kPassBound) + " cycles of the strobe");
       // The end of a pass the outputs do not show is unknown, so a clear in its window leaves PERIOD open
       const bool cleared = pass_.period_cleared;
-      commit_pass(previous, false, s.cycle);
+      commit_pass(pass_.strobe_edge + 1, false, s.cycle);
       if (cleared) period_unsure_ = true;
     }
     return;
