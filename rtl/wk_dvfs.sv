@@ -40,8 +40,11 @@ module wk_dvfs
   logic [NUM_DOMAINS-1:0] busy;
   logic [NUM_DOMAINS-1:0] vr_stray;
   logic [NUM_DOMAINS-1:0] cg_stray;
+  logic [NUM_DOMAINS-1:0] vr_stray_r;
+  logic [NUM_DOMAINS-1:0] cg_stray_r;
   logic [STRAY_SUM_W-1:0] stray_sum;
   logic [COUNTER_W:0] stray_total;
+  logic [COUNTER_W-1:0] stray_seen;
   logic [COUNTER_W-1:0] stray_count_r;
   logic [COUNTER_W-1:0] stray_count_nxt;
 
@@ -79,49 +82,47 @@ module wk_dvfs
   end
 
   // Count every stray response of the cycle
+  // The strays are registered raw and summed a cycle later, off the response input path. The
+  // count shown adds that pending sum, so a read still includes the strays of the last edge.
   always_comb begin
     stray_sum = '0;
     for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-      stray_sum = stray_sum + STRAY_SUM_W'(vr_stray[domain]) + STRAY_SUM_W'(cg_stray[domain]);
+      stray_sum = stray_sum + STRAY_SUM_W'(vr_stray_r[domain]) + STRAY_SUM_W'(cg_stray_r[domain]);
     end
   end
 
+  // Saturate the shown count
   assign stray_total = {1'b0, stray_count_r} + (COUNTER_W + 1)'(stray_sum);
+  assign stray_seen = stray_total[COUNTER_W] ? STRAY_MAX : stray_total[COUNTER_W-1:0];
 
-  // Saturate, or restart from this cycle's count on a write
-  always_comb begin
-    if (i_stray_clear) begin
-      stray_count_nxt = COUNTER_W'(stray_sum);
-    end else if (stray_total[COUNTER_W]) begin
-      stray_count_nxt = STRAY_MAX;
-    end else begin
-      stray_count_nxt = stray_total[COUNTER_W-1:0];
-    end
-  end
+  // Drop the shown count on a write, keeping this cycle's strays pending
+  assign stray_count_nxt = i_stray_clear ? '0 : stray_seen;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      vr_stray_r <= '0;
+      cg_stray_r <= '0;
       stray_count_r <= '0;
     end else begin
+      vr_stray_r <= vr_stray;
+      cg_stray_r <= cg_stray;
       stray_count_r <= stray_count_nxt;
     end
   end
 
-  assign o_stray_count = stray_count_r;
-  assign o_stray_event = |(vr_stray | cg_stray);
+  assign o_stray_count = stray_seen;
+  assign o_stray_event = |{vr_stray, cg_stray};
   assign o_active = i_cfg.enable || (|busy);
 
 `ifndef SYNTHESIS
 
-  // Stray counter never wraps
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !$past(
-      i_rst_n && !i_stray_clear
-  ) || (o_stray_count >= $past(
-      o_stray_count
-  )));
-
-  // Stray event matches the per-port strays
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_stray_event == (stray_sum != '0));
+  // Stray count never wraps and counts every stray of the last edge
+  // verilog_format: off
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(i_rst_n && !i_stray_clear) || (o_stray_count >= $past(o_stray_count)));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(i_rst_n) || ($past(o_stray_event) == (stray_sum != '0)));
+  // verilog_format: on
 
 `endif
 
