@@ -256,9 +256,9 @@ domain in the site's mask within five rising edges, counting the one that
 samples the code.
 
 The calibration, thresholds, hysteresis, site enable, home domain and the
-nominal voltage of the home domain pass through a preparation register. A
-change that takes effect at edge ``w`` is used by the pipeline from edge
-``w+2`` on. The site masks and the droop times are used from edge ``w+1`` on.
+nominal voltage of the home domain pass through two preparation registers,
+because the calibration constant needs a multiply of its own. A change that
+takes effect at edge ``w`` is used by the pipeline from edge ``w+3`` on. The site masks and the droop times are used from edge ``w+1`` on.
 
 Comparators
 ~~~~~~~~~~~
@@ -428,16 +428,29 @@ its valid rises to its completion.
 The responder answers every accepted command exactly once, in order, with a
 one-cycle ``rsp_valid`` at a later edge than the transfer. The response
 carries the code in force when it is given, and ``rsp_error`` is set when the
-command failed. A response is taken at its edge as follows:
+command failed.
 
-- With a command of that port accepted and awaiting its answer, a response
-  with ``rsp_error`` set fails the command.
-- With a command of that port accepted and awaiting its answer, a response
-  with ``rsp_error`` clear and a code equal to the commanded code completes
-  the command.
+Each port counts the answers it is owed, which are its accepted commands not
+yet answered, including commands that failed or timed out. The count rises at
+every transfer and falls at every response, and it is 0 after reset. A
+response is taken at its edge as follows:
+
+- With more than one answer owed, the response belongs to an older command. It
+  is discarded and counted in ``DVFS_STRAY``, whatever its code and error bit.
+- With exactly one answer owed and a command of that port awaiting it, a
+  response with ``rsp_error`` set fails the command, and a response with
+  ``rsp_error`` clear and a code equal to the commanded code completes it.
 - Any other response is discarded and counted in ``DVFS_STRAY``. This
-  includes a late answer to a command that timed out, and every response to an
-  empty domain.
+  includes a late answer to a command that timed out when nothing newer was
+  accepted, a response with no answer owed, and every response to an empty
+  domain.
+
+A late answer can therefore never complete a newer command, however many are
+queued at the responder. A port that owes 15 answers issues no command until
+one arrives. The counts are cleared by reset, so a responder must not still
+owe answers to commands accepted before a block reset when the sequencers are
+enabled. Reset the regulators and clock generators with the block, or let
+them answer before you enable the sequencers.
 
 Present codes
 ~~~~~~~~~~~~~
