@@ -1184,6 +1184,12 @@ int main(int argc, char** argv) {
     bench.note_retime();
     for (int i = 0; i < 10; ++i) bench.run_cycle();
 
+    // Reset withdraws the waiting commands
+    in.accept_timeout = 0;
+    for (int i = 0; i < 10; ++i) bench.run_cycle();
+    bench.reset(2);
+    for (int i = 0; i < 10; ++i) bench.run_cycle();
+
     // Clear the faults and let the level 0 commands go
     bench.profile().ready_pct = 100;
     bench.profile().clear_pct = 100;
