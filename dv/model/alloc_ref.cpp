@@ -35,7 +35,7 @@ struct Terms {
 
 void validate(const AllocInput& in) {
   const int n = in.num_cores;
-  if (n != 4 && n != 32 && n != 64) throw std::invalid_argument("alloc_ref: num_cores must be 4, 32 or 64");
+  if (n < 1 || n > 64) throw std::invalid_argument("alloc_ref: num_cores must be 1 to 64");
   const size_t size = static_cast<size_t>(n);
   if (in.min.size() != size || in.weight.size() != size || in.req_level.size() != size ||
       in.boost_req.size() != size)
