@@ -97,6 +97,7 @@ module wk_alloc
   logic    [     NUM_CORES-1:0][       ACC_W-1:0] leaf;
   logic    [     NUM_CORES-1:0][       POWER_W:0] lane_grant;
   power_t  [     NUM_CORES-1:0]                   lane_min;
+  power_t  [     NUM_CORES-1:0]                   lane_excess;
   logic    [     NUM_CORES-1:0][       ACC_W-1:0] lane_held;
   logic    [         SUM_W-1:0]                   tree_sum;
   logic    [     TAP_NODES-1:0][       SUM_W-1:0] tree_tap;
@@ -189,6 +190,7 @@ module wk_alloc
         .o_leaf      (leaf[core]),
         .o_grant     (lane_grant[core]),
         .o_min       (lane_min[core]),
+        .o_excess    (lane_excess[core]),
         .o_held      (lane_held[core])
     );
   end
@@ -439,6 +441,7 @@ module wk_alloc
   logic [TOTAL_W-1:0] boost_total;
   logic [  SUM_W-1:0] held_total;
   logic               lane_wide;
+  logic               demand_wide;
   logic               in_search;
   logic               before_walk;
   logic               in_walk;
@@ -453,6 +456,7 @@ module wk_alloc
     boost_total = '0;
     held_total  = '0;
     lane_wide   = 1'b0;
+    demand_wide = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
       grant_total += TOTAL_W'(o_core_grant[core]);
       min_total += TOTAL_W'(lane_min[core]);
@@ -460,6 +464,7 @@ module wk_alloc
       boost_total += ack_r[core] ? TOTAL_W'(quantum_r) : '0;
       held_total += SUM_W'(lane_held[core]);
       lane_wide |= lane_grant[core][POWER_W];
+      demand_wide |= (TOTAL_W'(lane_min[core]) + TOTAL_W'(lane_excess[core])) > TOTAL_W'(power_t'('1));
     end
   end
 
@@ -486,6 +491,10 @@ module wk_alloc
   a_scale_target :
   assert property (@(posedge i_clk) !i_rst_n || !in_search || !scaled_r ||
       (target_r == SUM_W'(budget_r) << SCALE_SHIFT));
+
+  a_demand_narrow :
+  assert property (@(posedge i_clk) !i_rst_n || !(in_search || (state_r == ST_MIN_SUM)) ||
+      !demand_wide);
 
   a_search_fits :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_SEARCH && state_r != ST_GRANT) ||

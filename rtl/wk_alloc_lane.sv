@@ -24,6 +24,7 @@ module wk_alloc_lane
     output logic    [ACC_W-1:0] o_leaf,
     output logic    [POWER_W:0] o_grant,
     output power_t              o_min,
+    output power_t              o_excess,
     output logic    [ACC_W-1:0] o_held
 );
 
@@ -123,8 +124,9 @@ module wk_alloc_lane
 
   assign o_grant = grant_r;
 
-  // Expose the minimum and the accepted term for the allocator's checks
-  assign o_min   = min_r;
-  assign o_held  = (i_scaled || acc_r < ACC_W'(excess_fixed)) ? acc_r : ACC_W'(excess_fixed);
+  // Expose the demand split and the accepted term for the allocator checks
+  assign o_min = min_r;
+  assign o_excess = excess_r;
+  assign o_held = (i_scaled || acc_r < ACC_W'(excess_fixed)) ? acc_r : ACC_W'(excess_fixed);
 
 endmodule
