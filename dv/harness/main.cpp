@@ -116,7 +116,6 @@ int main(int argc, char** argv) {
   std::printf("wk_sim: scenario %s, seed %llu, cores %d, sites %d, bins %d, cycle limit %llu\n",
               name.c_str(), static_cast<unsigned long long>(options.seed), wk::kNumCores,
               wk::kNumSites, wk::kNumBins, static_cast<unsigned long long>(limit));
-  if (!WK_HAVE_MODEL) std::printf("wk_sim: the reference model is not compiled in\n");
   std::fflush(stdout);
 
   // Run it

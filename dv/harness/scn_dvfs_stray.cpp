@@ -85,4 +85,25 @@ WK_SCENARIO(dvfs_stray, "responses with nothing outstanding are discarded and co
             "DVFS_STRAY %u after two strays in one cycle, expected %u or %u", both, expected + 1,
             expected + 2);
   ctx.info("two strays in one cycle counted %u", both - expected);
+
+  // A completing answer and a stray on the other port in one cycle
+  ctx.info("completion and stray in one cycle");
+  const uint32_t base = ctx.read(WK_PCU_DVFS_STRAY) & 0xffff;
+  bool paired = false;
+  const int d = 0;
+  ctx.before_edge.push_back([&](PortSample& s) {
+    if (!paired && s.vr_rsp_valid[d] && !s.vr_rsp_error[d]) {
+      s.cg_rsp_valid[d] = true;
+      s.cg_rsp_ratio[d] = b.table[0].ratio;
+      s.cg_rsp_error[d] = false;
+      paired = true;
+    }
+  });
+  for (int c = 0; c < kNumCores; ++c) ctx.plants.req_level[c] = 5;
+  if (!wait_domains_at(ctx, b.table, all_levels(5), 10000)) ctx.fail("domains did not reach level 5");
+  ctx.check(paired, "no voltage answer to pair with a stray");
+  ctx.expect_read(WK_PCU_DVFS_STRAY, base + 1, 0xffff, "DVFS_STRAY after a paired stray");
+  const uint32_t state = domain_state(ctx, d);
+  ctx.check(!(state & WK_PCU_DOMAIN_STATE_FAULT) && (state & WK_PCU_DOMAIN_STATE_VID_KNOWN),
+            "domain %d state 0x%08x after the paired answer", d, state);
 }

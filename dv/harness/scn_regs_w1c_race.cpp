@@ -70,4 +70,56 @@ WK_SCENARIO(regs_w1c_race, "a hardware set and a W1C clear of one bit in one cyc
               static_cast<int>(ctx.last().irq));
     ctx.step(60);
   }
+
+  // DVFS_FAULT cleared at the edge the domain faults: the fault stays
+  ctx.info("DVFS_FAULT cleared in the cycle of a new fault");
+  ctx.write_ok(WK_PCU_SITE_CTRL(0), 0);
+  Bringup b;
+  b.level = 2;
+  bring_up(ctx, b);
+  if (!wait_domains_at(ctx, b.table, all_levels(2), 4000)) ctx.fail("domains did not reach level 2");
+  const int d = 0;
+  Inject silent;
+  silent.no_answer = true;
+  ctx.plants.cg[d].inject(silent);
+  for (int c = 0; c < kNumCores; ++c) ctx.plants.req_level[c] = 3;
+  if (!ctx.wait_until([&]() { return ctx.plants.cg[d].accepted > 0 && ctx.plants.cg[d].pending() > 0 &&
+                                     !ctx.last().cg_cmd_valid[d]; }, 8000)) {
+    ctx.fail("the raise of domain %d did not reach its clock generator", d);
+  }
+  ctx.step(20);
+
+  // The error answer lands in the access cycle of the clearing write
+  bool placed = false;
+  ctx.before_edge.push_back([&](PortSample& s) {
+    if (!placed && s.psel && s.penable && s.pwrite && s.paddr == WK_PCU_DVFS_FAULT) {
+      s.cg_rsp_valid[d] = true;
+      s.cg_rsp_error[d] = true;
+      s.cg_rsp_ratio[d] = static_cast<uint8_t>(ctx.plants.cg[d].value);
+      placed = true;
+    }
+  });
+  CommandLog log;
+  log.attach(ctx);
+  ctx.write_ok(WK_PCU_DVFS_FAULT, 1u << d);
+  ctx.check(placed, "the error answer was not placed in the write's access cycle");
+  ctx.expect_read(WK_PCU_DVFS_FAULT, 1u << d, 1u << d, "DVFS_FAULT after a clear at the fault edge");
+  const uint32_t state = domain_state(ctx, d);
+  ctx.check((state & WK_PCU_DOMAIN_STATE_FAULT) &&
+                state_field(state, WK_PCU_DOMAIN_STATE_CAUSE_MASK, WK_PCU_DOMAIN_STATE_CAUSE_SHIFT) ==
+                    static_cast<int>(WK_PCU_CAUSE_CG_ERROR),
+            "domain %d state 0x%08x, expected a clock-generator error fault", d, state);
+  ctx.step(300);
+  ctx.check(log.of(d).empty(), "domain %d started to resynchronize after a clear that lost", d);
+
+  // A later clear works
+  ctx.write_ok(WK_PCU_DVFS_FAULT, 1u << d);
+  if (!ctx.wait_until([&]() { return log.of(d).size() >= 3; }, 4000)) {
+    ctx.fail("domain %d did not resynchronize after the second clear", d);
+  }
+  if (!wait_domains_at(ctx, b.table, all_levels(3), 6000)) ctx.fail("domains did not reach level 3");
+  const auto cmds = log.of(d);
+  ctx.check(!cmds.empty() && !cmds[0].voltage && cmds[0].code == b.table[0].ratio,
+            "domain %d did not resynchronize from frequency level 0 (first command %s %d)", d,
+            cmds.empty() ? "none" : cmds[0].voltage ? "voltage" : "frequency", cmds.empty() ? 0 : cmds[0].code);
 }
