@@ -1,7 +1,7 @@
 # Tool commands
 
 # Simulator for the test builds (Verilator's options)
-SIM_VERILATE ?= poppy verilate
+SIM_VERILATE ?= poppy verilate --cache $(SIM_CACHE)
 
 # Structural check of the design
 ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
