@@ -15,6 +15,14 @@ SLANG ?= slang
 SBY ?= sby
 PYTHON ?= python3
 
+# Caches shared by every build and mutant copy: the compiler cache for the
+# harness, which is most of a build's time, and the simulator's own
+export OBJCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(BUILD)/ccache
+export CCACHE_BASEDIR ?= $(ROOT)
+export CCACHE_NOHASHDIR ?= 1
+export SIM_CACHE ?= $(BUILD)/sim-cache
+
 TOP := wk_pcu
 BUILDS := default cores4 cores64 sites1 sites16 bins2 bins16
 ALLOC_CORES := 4 32 64
