@@ -494,7 +494,6 @@ class Bench {
   }
 
   // One line per cycle for debugging
- public:
   void trace() const {
     std::printf("  trace %llu: en %d pend %d vr v%02x r%02x rsp%02x err%02x | cg v%02x r%02x rsp%02x err%02x | "
                 "fclr %02x sclr %d | fault_set %02x stray %u ev %d active %d\n",
