@@ -79,12 +79,17 @@ module wk_regs
   logic             [ APB_DATA_W-1:0] prdata_r;
   logic                               pready_nxt;
   logic                               access_error;
+  logic                               write_error;
+  logic                               read_error;
   logic                               wr_fire;
   logic                               rd_capture;
 
   // Address decode
   reg_sel_e                           sel;
   logic             [    INDEX_W-1:0] sel_index;
+  reg_sel_e                           sel_r;
+  logic             [    INDEX_W-1:0] index_r;
+  logic                               addr_seen_r;
   logic                               sel_writable;
   logic             [ APB_DATA_W-1:0] rd_value;
 
@@ -95,7 +100,6 @@ module wk_regs
   logic             [      IRQ_W-1:0] irq_enable_nxt;
   logic             [      IRQ_W-1:0] irq_set;
   logic             [      IRQ_W-1:0] irq_clear;
-  logic                               irq_r;
   logic                               loop_pending_r;
   logic                               vf_pending_r;
   logic             [           31:0] timestamp_hi_r;
@@ -155,32 +159,46 @@ module wk_regs
     end
   end
 
-  // Judge the transfer in the cycle before it completes
+  // Judge a write in its setup cycle, from the address on the bus
   always_comb begin
-    access_error = 1'b0;
-    if (sel == SEL_NONE) begin
-      access_error = 1'b1;
-    end else if (i_pwrite) begin
-      if (!sel_writable || i_pstrb != '1) begin
-        access_error = 1'b1;
-      end else if ((sel == SEL_VF_LEVEL || sel == SEL_VF_POWER || sel == SEL_VF_COMMIT) &&
-                   i_dvfs_active) begin
-        access_error = 1'b1;
-      end else if (sel == SEL_VF_COMMIT && i_pwdata[0] && !vf_legal) begin
-        access_error = 1'b1;
-      end
+    write_error = 1'b0;
+    if (sel == SEL_NONE || !sel_writable || i_pstrb != '1) begin
+      write_error = 1'b1;
+    end else if ((sel == SEL_VF_LEVEL || sel == SEL_VF_POWER || sel == SEL_VF_COMMIT) &&
+                 i_dvfs_active) begin
+      write_error = 1'b1;
+    end else if (sel == SEL_VF_COMMIT && i_pwdata[0] && !vf_legal) begin
+      write_error = 1'b1;
     end
   end
+
+  // Judge a read from the registered select
+  assign read_error = (sel_r == SEL_NONE);
+  assign access_error = i_pwrite ? write_error : read_error;
 
   // ------------------------------------------------------------------
   // APB timing
 
-  // Complete writes in the first access cycle and reads in the second. An
-  // access phase with no response pending is answered a cycle later, so a
-  // transfer whose setup fell inside reset still ends.
-  assign pready_nxt = (i_psel && !i_penable && i_pwrite) || (i_psel && i_penable && !pready_r);
+  // Complete writes in the first access cycle and reads in the second. The
+  // select is registered from the stable address, so that the register
+  // enables and the read mux start from flops. An access phase whose setup
+  // fell inside reset is answered once the select has been registered.
+  assign pready_nxt = (i_psel && !i_penable && i_pwrite) ||
+                      (i_psel && i_penable && !pready_r && addr_seen_r);
   assign rd_capture = pready_nxt && !i_pwrite;
-  assign wr_fire    = i_psel && i_penable && i_pwrite && pready_r && !pslverr_r;
+  assign wr_fire = i_psel && i_penable && i_pwrite && pready_r && !pslverr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sel_r       <= SEL_NONE;
+      index_r     <= '0;
+      addr_seen_r <= 1'b0;
+    end else begin
+      sel_r       <= sel;
+      index_r     <= sel_index;
+      addr_seen_r <= i_psel;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,7 +208,7 @@ module wk_regs
     end else begin
       pready_r  <= pready_nxt;
       pslverr_r <= pready_nxt && access_error;
-      prdata_r  <= (rd_capture && !access_error) ? rd_value : '0;
+      prdata_r  <= (rd_capture && !read_error) ? rd_value : '0;
     end
   end
 
@@ -203,7 +221,7 @@ module wk_regs
 
   always_comb begin
     rd_value = '0;
-    unique case (sel)
+    unique case (sel_r)
       SEL_ID: rd_value = ID_VALUE;
       SEL_BUILD: rd_value = {8'd0, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)};
       SEL_IRQ_STATUS: rd_value[IRQ_W-1:0] = irq_status_r;
@@ -215,8 +233,8 @@ module wk_regs
 
       SEL_SITE_CTRL, SEL_SITE_CAL, SEL_SITE_THRESH, SEL_SITE_HYST, SEL_SITE_STATUS: begin
         for (int site = 0; site < NUM_SITES; site++) begin
-          if (32'(sel_index) == site) begin
-            unique case (sel)
+          if (32'(index_r) == site) begin
+            unique case (sel_r)
               SEL_SITE_CTRL: begin
                 rd_value[0]   = site_cfg_r[site].enable;
                 rd_value[6:4] = site_cfg_r[site].home;
@@ -251,7 +269,7 @@ module wk_regs
 
       SEL_SITE_MASK: begin
         for (int site = 0; site < NUM_SITES; site++) begin
-          if (32'(sel_index) == site) begin
+          if (32'(index_r) == site) begin
             rd_value[NUM_DOMAINS-1:0] = site_mask_r[site];
           end
         end
@@ -271,8 +289,8 @@ module wk_regs
       SEL_BUDGET:        rd_value[BUDGET_W-1:0] = i_alloc_budget;
       SEL_CORE_MIN, SEL_CORE_WEIGHT, SEL_CORE_GRANT: begin
         for (int core = 0; core < NUM_CORES; core++) begin
-          if (32'(sel_index) == core) begin
-            unique case (sel)
+          if (32'(index_r) == core) begin
+            unique case (sel_r)
               SEL_CORE_MIN:    rd_value[POWER_W-1:0] = core_min_shadow_r[core];
               SEL_CORE_WEIGHT: rd_value[WEIGHT_W-1:0] = core_weight_shadow_r[core];
               default:         rd_value[POWER_W-1:0] = i_core_grant[core];
@@ -282,7 +300,7 @@ module wk_regs
       end
       SEL_DOMAIN_TARGET: begin
         for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-          if (32'(sel_index) == domain) begin
+          if (32'(index_r) == domain) begin
             rd_value[LEVEL_W-1:0] = i_domain_target[domain];
             rd_value[4+:LEVEL_W]  = i_domain_req[domain];
           end
@@ -307,7 +325,7 @@ module wk_regs
       SEL_VF_COMMIT:             rd_value[0] = vf_pending_r;
       SEL_DOMAIN_STATE: begin
         for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
-          if (32'(sel_index) == domain) begin
+          if (32'(index_r) == domain) begin
             rd_value[VID_W-1:0]        = i_dvfs_status[domain].vid;
             rd_value[8+:RATIO_W]       = i_dvfs_status[domain].ratio;
             rd_value[16]               = i_dvfs_status[domain].v_known;
@@ -321,8 +339,8 @@ module wk_regs
       end
       SEL_VF_LEVEL, SEL_VF_POWER: begin
         for (int level = 0; level < NUM_LEVELS; level++) begin
-          if (32'(sel_index) == level) begin
-            if (sel == SEL_VF_LEVEL) begin
+          if (32'(index_r) == level) begin
+            if (sel_r == SEL_VF_LEVEL) begin
               rd_value[VID_W-1:0]  = vf_shadow_r[level].vid;
               rd_value[8+:RATIO_W] = vf_shadow_r[level].ratio;
             end else begin
@@ -344,9 +362,9 @@ module wk_regs
   assign irq_set[IRQ_DVFS_FAULT] = |i_dvfs_fault_set;
   assign irq_set[IRQ_DROOP_ESCALATE] = |i_escalate;
   assign irq_set[IRQ_PERIOD] = i_alloc_done;
-  assign irq_clear = (wr_fire && sel == SEL_IRQ_STATUS) ? i_pwdata[IRQ_W-1:0] : '0;
+  assign irq_clear = (wr_fire && sel_r == SEL_IRQ_STATUS) ? i_pwdata[IRQ_W-1:0] : '0;
   assign irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
-  assign irq_enable_nxt = (wr_fire && sel == SEL_IRQ_ENABLE) ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
+  assign irq_enable_nxt = (wr_fire && sel_r == SEL_IRQ_ENABLE) ? i_pwdata[IRQ_W-1:0] : irq_enable_r;
 
   // Apply a pending commit at the strobe edge; a commit written at that edge waits a period
   assign apply_loop = i_period_strobe && loop_pending_r;
@@ -356,7 +374,6 @@ module wk_regs
     if (!i_rst_n) begin
       irq_status_r   <= '0;
       irq_enable_r   <= '0;
-      irq_r          <= 1'b0;
       loop_pending_r <= 1'b0;
       vf_pending_r   <= 1'b0;
       timestamp_hi_r <= '0;
@@ -365,27 +382,26 @@ module wk_regs
       thermal_r    <= i_therm_trip;
       irq_status_r <= irq_status_nxt;
       irq_enable_r <= irq_enable_nxt;
-      irq_r        <= |(irq_status_nxt & irq_enable_nxt);
 
-      if (wr_fire && sel == SEL_COMMIT && i_pwdata[1]) begin
+      if (wr_fire && sel_r == SEL_COMMIT && i_pwdata[1]) begin
         loop_pending_r <= 1'b1;
       end else if (i_period_strobe) begin
         loop_pending_r <= 1'b0;
       end
 
-      if (wr_fire && sel == SEL_VF_COMMIT && i_pwdata[0]) begin
+      if (wr_fire && sel_r == SEL_VF_COMMIT && i_pwdata[0]) begin
         vf_pending_r <= 1'b1;
       end else if (i_period_strobe) begin
         vf_pending_r <= 1'b0;
       end
 
-      if (rd_capture && sel == SEL_TIMESTAMP_LO) begin
+      if (rd_capture && sel_r == SEL_TIMESTAMP_LO) begin
         timestamp_hi_r <= i_timestamp[63:32];
       end
     end
   end
 
-  assign o_irq = irq_r;
+  assign o_irq = |(irq_status_r & irq_enable_r);
 
   // ------------------------------------------------------------------
   // Sense and droop settings
@@ -404,8 +420,8 @@ module wk_regs
       esc_status_r   <= '0;
     end else begin
       for (int site = 0; site < NUM_SITES; site++) begin
-        if (wr_fire && 32'(sel_index) == site) begin
-          unique case (sel)
+        if (wr_fire && 32'(index_r) == site) begin
+          unique case (sel_r)
             SEL_SITE_CTRL: begin
               site_cfg_r[site].enable <= i_pwdata[0];
               site_cfg_r[site].home   <= i_pwdata[6:4];
@@ -429,7 +445,7 @@ module wk_regs
       end
 
       if (wr_fire) begin
-        unique case (sel)
+        unique case (sel_r)
           SEL_FAULT_MISS_LIMIT:  fault_cfg_r.miss_limit <= i_pwdata[FAULT_CNT_W-1:0];
           SEL_FAULT_STUCK_LIMIT: fault_cfg_r.stuck_limit <= i_pwdata[FAULT_CNT_W-1:0];
           SEL_FAULT_GOOD_LIMIT:  fault_cfg_r.good_limit <= i_pwdata[FAULT_CNT_W-1:0];
@@ -441,13 +457,13 @@ module wk_regs
 
       // Keep sticky statuses, set wins over clear
       miss_status_r <= (miss_status_r &
-                        ~((wr_fire && sel == SEL_FAULT_MISS_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0))
+                        ~((wr_fire && sel_r == SEL_FAULT_MISS_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0))
                        | i_miss_set;
       stuck_status_r <= (stuck_status_r &
-                         ~((wr_fire && sel == SEL_FAULT_STUCK_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0))
+                         ~((wr_fire && sel_r == SEL_FAULT_STUCK_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0))
                         | i_stuck_set;
       esc_status_r <= (esc_status_r &
-                       ~((wr_fire && sel == SEL_DROOP_ESC_STATUS) ? i_pwdata[NUM_DOMAINS-1:0] : '0))
+                       ~((wr_fire && sel_r == SEL_DROOP_ESC_STATUS) ? i_pwdata[NUM_DOMAINS-1:0] : '0))
                       | i_escalate;
     end
   end
@@ -474,17 +490,17 @@ module wk_regs
       end
     end else begin
       // Write the shadows
-      if (wr_fire && sel == SEL_BUDGET_CEIL) begin
+      if (wr_fire && sel_r == SEL_BUDGET_CEIL) begin
         budget_ceil_shadow_r <= i_pwdata[BUDGET_W-1:0];
       end
-      if (wr_fire && sel == SEL_BOOST_QUANTUM) begin
+      if (wr_fire && sel_r == SEL_BOOST_QUANTUM) begin
         quantum_shadow_r <= i_pwdata[POWER_W-1:0];
       end
       for (int core = 0; core < NUM_CORES; core++) begin
-        if (wr_fire && sel == SEL_CORE_MIN && 32'(sel_index) == core) begin
+        if (wr_fire && sel_r == SEL_CORE_MIN && 32'(index_r) == core) begin
           core_min_shadow_r[core] <= i_pwdata[POWER_W-1:0];
         end
-        if (wr_fire && sel == SEL_CORE_WEIGHT && 32'(sel_index) == core) begin
+        if (wr_fire && sel_r == SEL_CORE_WEIGHT && 32'(index_r) == core) begin
           core_weight_shadow_r[core] <= i_pwdata[WEIGHT_W-1:0];
         end
       end
@@ -514,7 +530,7 @@ module wk_regs
       vf_r        <= '0;
     end else begin
       if (wr_fire) begin
-        unique case (sel)
+        unique case (sel_r)
           SEL_DVFS_CTRL:             dvfs_cfg_r.enable <= i_pwdata[0];
           SEL_DVFS_ACCEPT_TIMEOUT:   dvfs_cfg_r.accept_timeout <= i_pwdata[DVFS_TIMEOUT_W-1:0];
           SEL_DVFS_RESPONSE_TIMEOUT: dvfs_cfg_r.response_timeout <= i_pwdata[DVFS_TIMEOUT_W-1:0];
@@ -524,11 +540,11 @@ module wk_regs
       end
 
       for (int level = 0; level < NUM_LEVELS; level++) begin
-        if (wr_fire && 32'(sel_index) == level && sel == SEL_VF_LEVEL) begin
+        if (wr_fire && 32'(index_r) == level && sel_r == SEL_VF_LEVEL) begin
           vf_shadow_r[level].vid   <= i_pwdata[VID_W-1:0];
           vf_shadow_r[level].ratio <= i_pwdata[8+:RATIO_W];
         end
-        if (wr_fire && 32'(sel_index) == level && sel == SEL_VF_POWER) begin
+        if (wr_fire && 32'(index_r) == level && sel_r == SEL_VF_POWER) begin
           vf_shadow_r[level].power        <= i_pwdata[POWER_W-1:0];
           vf_shadow_r[level].energy_scale <= i_pwdata[16+:ENERGY_SCALE_W];
         end
@@ -552,8 +568,8 @@ module wk_regs
   assign o_vf_pending  = vf_pending_r;
 
   // Pulse the sequencer clears in the completing access cycle
-  assign o_fault_clear = (wr_fire && sel == SEL_DVFS_FAULT) ? i_pwdata[NUM_DOMAINS-1:0] : '0;
-  assign o_stray_clear = wr_fire && sel == SEL_DVFS_STRAY;
+  assign o_fault_clear = (wr_fire && sel_r == SEL_DVFS_FAULT) ? i_pwdata[NUM_DOMAINS-1:0] : '0;
+  assign o_stray_clear = wr_fire && sel_r == SEL_DVFS_STRAY;
 
   // ------------------------------------------------------------------
   // Assertions
@@ -661,12 +677,16 @@ module wk_regs
   a_vf_apply_idle :
   assert property (p_vf_apply_idle);
 
-  // Interrupt follows the enabled sticky bits
-  property p_irq_level;
-    @(posedge i_clk) disable iff (!i_rst_n) o_irq == |(irq_status_r & irq_enable_r);
+  // Interrupt rises only on a status set or an enable write
+  property p_irq_rise_cause;
+    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+        o_irq
+    ) |-> $past(
+        (irq_set != '0) || (irq_enable_nxt != irq_enable_r)
+    );
   endproperty
-  a_irq_level :
-  assert property (p_irq_level);
+  a_irq_rise_cause :
+  assert property (p_irq_rise_cause);
 `endif
 
 endmodule
