@@ -154,4 +154,17 @@ module wk_regs_decode
   assign o_index    = sel_index;
   assign o_writable = sel_writable;
 
+`ifndef SYNTHESIS
+  // Array selects stay inside the build
+  always_comb begin
+    if (sel inside {SEL_SITE_CTRL, SEL_SITE_CAL, SEL_SITE_THRESH, SEL_SITE_HYST, SEL_SITE_STATUS,
+                    SEL_SITE_MASK}) begin
+      a_site_index : assert final (32'(sel_index) < NUM_SITES);
+    end
+    if (sel inside {SEL_CORE_MIN, SEL_CORE_WEIGHT, SEL_CORE_GRANT}) begin
+      a_core_index : assert final (32'(sel_index) < NUM_CORES);
+    end
+  end
+`endif
+
 endmodule
