@@ -158,6 +158,17 @@ void Plants::set_pdn(double f_res_hz, double q_value, double r) {
   a2_ = (1.0 - alpha) / a0;
 }
 
+double Plants::pdn_step(Site& site, double amps) {
+  const double in = r_ohms * amps;
+  const double out = b0_ * in + b1_ * site.x1 + b2_ * site.x2 - a1_ * site.y1 - a2_ * site.y2;
+  site.x2 = site.x1;
+  site.x1 = in;
+  site.y2 = site.y1;
+  site.y1 = out;
+  site.droop_volts = out;
+  return out;
+}
+
 void Plants::set_vf_floor(const VfTable& table) {
   for (int d = 0; d < kNumDomains; ++d) {
     vr[d].floor_code = table[0].vid;
@@ -196,13 +207,7 @@ void Plants::drive(std::mt19937_64& rng, PortSample& s, int64_t dut_cycle) {
   std::normal_distribution<double> gauss(0.0, 1.0);
   for (int i = 0; i < kNumSites; ++i) {
     Site& site = sites[i];
-    const double in = r_ohms * domain_amps[site.home];
-    const double out = b0_ * in + b1_ * site.x1 + b2_ * site.x2 - a1_ * site.y1 - a2_ * site.y2;
-    site.x2 = site.x1;
-    site.x1 = in;
-    site.y2 = site.y1;
-    site.y1 = out;
-    site.droop_volts = out;
+    const double out = pdn_step(site, domain_amps[site.home]);
     double volts = domain_volts(site.home) - out;
     double code = (volts - kSenseBaseVolts) / kSenseLsbVolts - site.extra_droop_codes;
     if (site.noise_codes > 0.0) code += site.noise_codes * gauss(rng);

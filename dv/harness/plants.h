@@ -139,6 +139,8 @@ class Plants {
   std::array<double, kNumDomains> domain_amps{};
 
   void set_pdn(double f_res_hz, double q_value, double r);
+  // Advance one site's PDN by a cycle with the given load current; returns the droop in volts
+  double pdn_step(Site& site, double amps);
   void set_vf_floor(const VfTable& table);
   void set_domain(int domain, int vid, int ratio);
   double domain_volts(int domain) const { return vr[domain].value * kVidVolts; }

@@ -1,4 +1,6 @@
 // Harness invariant checks fed with planted faults
+#include <cmath>
+
 #include "scenario_util.h"
 
 namespace {
@@ -121,5 +123,24 @@ WK_SCENARIO(harness_selftest, "the harness invariants fire on planted faults", 1
     bench.s.prdata = 0x1;
     bench.edge();
     expect_fire(bench, "PRDATA not 0 while PREADY is low");
+  }
+
+  // PDN: unity DC gain and a peak of Q at the resonance
+  {
+    Plants plants;
+    plants.set_pdn(37.5e6, 6.0, 1.0e-3);
+    Site site;
+    double out = 0;
+    for (int n = 0; n < 4000; ++n) out = plants.pdn_step(site, 10.0);
+    const double dc = out;
+    ctx.check(std::fabs(dc - 10.0e-3) < 1e-6, "PDN DC droop %g V for 10 A on 1 mOhm", dc);
+    Site ringing;
+    double peak = 0;
+    for (int n = 0; n < 8000; ++n) {
+      out = plants.pdn_step(ringing, std::sin(2.0 * M_PI * 37.5e6 * n / 400e6));
+      if (n > 6000) peak = std::max(peak, std::fabs(out));
+    }
+    ctx.check(std::fabs(peak / 1.0e-3 - 6.0) < 0.3, "PDN gain %g at the resonance, expected Q = 6", peak / 1.0e-3);
+    ctx.info("PDN: DC droop %.4f mV for 10 A, gain %.2f at 37.5 MHz", dc * 1e3, peak / 1.0e-3);
   }
 }
