@@ -22,8 +22,10 @@ module wk_sense_site
   localparam int POINT_W = CAL_THRESH_W + 1;
   localparam int CAL_INT_W = CAL_FULL_W - CAL_GAIN_FRAC;
   localparam int NUM_FLAGS = 2;
-  localparam int CODE_PRODUCT_W = SENSE_CODE_W + CAL_GAIN_W;
-  localparam int OFFSET_PRODUCT_W = CAL_OFFSET_W + CAL_GAIN_W + 1;
+  localparam int DIGITS = (SENSE_CODE_W + 1) / 2;
+  localparam int MULTIPLE_W = CAL_GAIN_W + 2;
+  localparam int GAIN_HALF_W = CAL_GAIN_W / 2;
+  localparam int HALF_PRODUCT_W = CAL_OFFSET_W + GAIN_HALF_W + 1;
   localparam logic signed [CAL_FULL_W-1:0] ROUND_HALF = CAL_FULL_W'(1) <<< (CAL_GAIN_FRAC - 1);
   localparam logic [FAULT_CNT_W-1:0] COUNT_MAX = '1;
   localparam cal_t CAL_MAX = '1;
@@ -32,62 +34,71 @@ module wk_sense_site
   typedef logic [POINT_W-1:0] point_t;
   typedef logic [FAULT_CNT_W-1:0] count_t;
 
-  // Preparation stage
-  logic                                                 enable_r;
-  logic        [      CAL_GAIN_W-1:0]                   gain_r;
-  logic signed [OFFSET_PRODUCT_W-1:0]                   offset_product;
-  full_t                                                bias_nxt;
-  full_t                                                bias_r;
-  point_t      [       NUM_FLAGS-1:0]                   trip_nxt;
-  point_t      [       NUM_FLAGS-1:0]                   trip_r;
-  point_t      [       NUM_FLAGS-1:0]                   release_nxt;
-  point_t      [       NUM_FLAGS-1:0]                   release_r;
-  logic        [    CAL_THRESH_W-1:0]                   reference;
-  logic        [       NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
-  logic        [       NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
+  // Preparation stages
+  logic                                               enable_early_r;
+  logic        [    CAL_GAIN_W-1:0]                   gain_early_r;
+  logic signed [HALF_PRODUCT_W-1:0]                   offset_low_r;
+  logic signed [HALF_PRODUCT_W-1:0]                   offset_high_r;
+  point_t      [     NUM_FLAGS-1:0]                   trip_early_r;
+  point_t      [     NUM_FLAGS-1:0]                   release_early_r;
+  logic                                               enable_r;
+  logic        [    CAL_GAIN_W-1:0]                   gain_r;
+  logic signed [HALF_PRODUCT_W-1:0]                   offset_low;
+  logic signed [HALF_PRODUCT_W-1:0]                   offset_high;
+  logic        [    MULTIPLE_W-1:0]                   gain_triple_r;
+  full_t                                              bias_nxt;
+  full_t                                              bias_r;
+  point_t      [     NUM_FLAGS-1:0]                   trip_nxt;
+  point_t      [     NUM_FLAGS-1:0]                   trip_r;
+  point_t      [     NUM_FLAGS-1:0]                   release_nxt;
+  point_t      [     NUM_FLAGS-1:0]                   release_r;
+  logic        [  CAL_THRESH_W-1:0]                   reference;
+  logic        [     NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
+  logic        [     NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
 
   // Input stage and fault counts
-  sense_code_t                                          code_r;
-  logic                                                 valid_r;
-  sense_code_t                                          last_code_nxt;
-  sense_code_t                                          last_code_r;
-  count_t                                               miss_nxt;
-  count_t                                               miss_r;
-  count_t                                               same_nxt;
-  count_t                                               same_r;
-  count_t                                               good_nxt;
-  count_t                                               good_r;
-  count_t                                               miss_inc;
-  count_t                                               same_inc;
-  count_t                                               good_inc;
-  logic                                                 code_same;
-  logic                                                 miss_full;
-  logic                                                 same_full;
-  logic                                                 held_full;
-  logic                                                 good_full;
-  count_t                                               good_target;
-  logic                                                 fault_nxt;
-  logic                                                 fault_r;
-  logic                                                 miss_cond;
-  logic                                                 stuck_cond;
-  logic                                                 healthy_r;
+  sense_code_t                                        code_r;
+  logic                                               valid_r;
+  sense_code_t                                        last_code_nxt;
+  sense_code_t                                        last_code_r;
+  count_t                                             miss_nxt;
+  count_t                                             miss_r;
+  count_t                                             same_nxt;
+  count_t                                             same_r;
+  count_t                                             good_nxt;
+  count_t                                             good_r;
+  count_t                                             miss_inc;
+  count_t                                             same_inc;
+  count_t                                             good_inc;
+  logic                                               code_same;
+  logic                                               miss_full;
+  logic                                               same_full;
+  logic                                               held_full;
+  logic                                               good_full;
+  count_t                                             good_target;
+  logic                                               fault_nxt;
+  logic                                               fault_r;
+  logic                                               miss_cond;
+  logic                                               stuck_cond;
+  logic                                               healthy_r;
 
   // Calibration stage
-  logic        [  CODE_PRODUCT_W-1:0]                   code_product;
-  full_t                                                full_nxt;
-  full_t                                                full_r;
-  logic                                                 valid_full_r;
-  logic                                                 healthy_full_r;
+  logic        [      2*DIGITS-1:0]                   code_digits;
+  full_t       [        DIGITS-1:0]                   rows;
+  full_t                                              full_nxt;
+  full_t                                              full_r;
+  logic                                               valid_full_r;
+  logic                                               healthy_full_r;
 
   // Comparator and output stage
-  logic        [       NUM_FLAGS-1:0]                   below_trip;
-  logic        [       NUM_FLAGS-1:0]                   above_release;
-  logic        [       NUM_FLAGS-1:0]                   flags_nxt;
-  logic        [       NUM_FLAGS-1:0]                   flags_r;
-  logic signed [       CAL_INT_W-1:0]                   cal_int;
-  cal_t                                                 cal_nxt;
-  cal_t                                                 cal_r;
-  logic                                                 cal_valid_r;
+  logic        [     NUM_FLAGS-1:0]                   below_trip;
+  logic        [     NUM_FLAGS-1:0]                   above_release;
+  logic        [     NUM_FLAGS-1:0]                   flags_nxt;
+  logic        [     NUM_FLAGS-1:0]                   flags_r;
+  logic signed [     CAL_INT_W-1:0]                   cal_int;
+  cal_t                                               cal_nxt;
+  cal_t                                               cal_r;
+  logic                                               cal_valid_r;
 
   // Prepare the reference, trip and release points
   assign reference = {i_nominal_vid[i_cfg.home], VID_TO_CAL_SHIFT'(0)};
@@ -101,23 +112,38 @@ module wk_sense_site
     end
   end
 
-  // Fold the offset and the rounding half into one constant
-  assign offset_product = i_cfg.offset * $signed({1'b0, i_cfg.gain});
-  assign bias_nxt = ROUND_HALF - full_t'(offset_product);
+  // Register the offset product, then fold it and the rounding half into one constant
+  assign offset_low = i_cfg.offset * $signed({1'b0, i_cfg.gain[GAIN_HALF_W-1:0]});
+  assign offset_high = i_cfg.offset * $signed({1'b0, i_cfg.gain[CAL_GAIN_W-1:GAIN_HALF_W]});
+  assign bias_nxt = ROUND_HALF - full_t'(offset_low_r) - (full_t'(offset_high_r) <<< GAIN_HALF_W);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      enable_early_r <= 1'b0;
+      gain_early_r <= '0;
+      offset_low_r <= '0;
+      offset_high_r <= '0;
+      trip_early_r <= '0;
+      release_early_r <= '0;
       enable_r <= 1'b0;
       gain_r <= '0;
+      gain_triple_r <= '0;
       bias_r <= '0;
       trip_r <= '0;
       release_r <= '0;
     end else begin
-      enable_r <= i_cfg.enable;
-      gain_r <= i_cfg.gain;
+      enable_early_r <= i_cfg.enable;
+      gain_early_r <= i_cfg.gain;
+      offset_low_r <= offset_low;
+      offset_high_r <= offset_high;
+      trip_early_r <= trip_nxt;
+      release_early_r <= release_nxt;
+      enable_r <= enable_early_r;
+      gain_r <= gain_early_r;
+      gain_triple_r <= MULTIPLE_W'(gain_early_r) + MULTIPLE_W'({gain_early_r, 1'b0});
       bias_r <= bias_nxt;
-      trip_r <= trip_nxt;
-      release_r <= release_nxt;
+      trip_r <= trip_early_r;
+      release_r <= release_early_r;
     end
   end
 
@@ -196,8 +222,24 @@ module wk_sense_site
   end
 
   // Calibrate at full precision
-  assign code_product = code_r * gain_r;
-  assign full_nxt = full_t'(code_product) + bias_r;
+  // Select one row of 0, 1, 2 or 3 times the gain per code digit, and add the
+  // prepared constant as one more row of the same sum
+  assign code_digits = (2 * DIGITS)'(code_r);
+
+  always_comb begin
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      unique case (code_digits[2*digit+:2])
+        2'd0: rows[digit] = '0;
+        2'd1: rows[digit] = full_t'(gain_r) <<< (2 * digit);
+        2'd2: rows[digit] = full_t'(gain_r) <<< (2 * digit + 1);
+        default: rows[digit] = full_t'(gain_triple_r) <<< (2 * digit);
+      endcase
+    end
+    full_nxt = bias_r;
+    for (int digit = 0; digit < DIGITS; digit++) begin
+      full_nxt = full_nxt + rows[digit];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -301,7 +343,7 @@ module wk_sense_site
   // An evaluated sample below trip point k gives level k or more at edge n+2
   for (genvar k = 0; k < NUM_FLAGS; k++) begin : g_bound
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        (i_valid && i_cfg.enable && check_below[k]) ##1 !o_fault ##1 (cfg_quiet_r >= 2'd2)
+        (i_valid && i_cfg.enable && check_below[k]) ##1 !o_fault ##1 (cfg_quiet_r == 2'd3)
         |=> (o_level > site_level_t'(k)))
     else $error("site level missed a crossing of trip point %0d", k + 1);
   end

@@ -97,6 +97,17 @@ module fv_droop_bound
     end
   end
 
+  // Count edges since reset, because the prepared settings take two edges to load
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      live_r <= '0;
+    end else if (live_r != '1) begin
+      live_r <= live_r + 1'b1;
+    end
+  end
+
   // Remember each crossing until edge n+4, dropping sites in fault after the sample
   site_level_t [     STAGES-1:0][NUM_SITES-1:0] cross_r;
   throttle_t   [NUM_DOMAINS-1:0]                need_nxt;
@@ -118,7 +129,7 @@ module fv_droop_bound
       need_r <= '0;
       need_late_r <= '0;
     end else begin
-      cross_r[0] <= cross_level;
+      cross_r[0] <= (live_r != '0) ? cross_level : '0;
       for (int s = 0; s < NUM_SITES; s++) begin
         cross_r[1][s] <= site_fault[s] ? site_level_t'(0) : cross_r[0][s];
       end
