@@ -37,6 +37,7 @@ constexpr int kCg = 1;
 constexpr int kPorts = 2;
 constexpr uint32_t kCountMax = 65535;
 constexpr int kIssueWindow = 4;
+constexpr uint32_t kOwedMax = 15;
 
 // Fault causes
 constexpr uint8_t kCauseVrAccept = 1;
@@ -135,6 +136,7 @@ struct PortModel {
   bool awaiting = false;
   uint8_t code = 0;
   uint32_t count = 0;
+  uint32_t owed = 0;
 };
 
 // Checker state of one domain
@@ -171,6 +173,8 @@ struct Events {
   int strays = 0;
   int strays_wrong_code = 0;
   int strays_late_while_awaiting = 0;
+  int strays_older = 0;
+  int strays_older_matching = 0;
   bool stray_event = false;
 };
 
@@ -181,11 +185,19 @@ Command decide(const DomainModel& m, const Inputs& in, int d) {
   const int t = in.target[d];
   const uint8_t tv = in.vf.vid[t];
   const uint8_t tr = in.vf.ratio[t];
-  if (!m.f_known) return Command{kCg, in.vf.ratio[0]};
-  if (!m.v_known) return Command{kVr, tv};
-  if (tr > m.ratio) return m.vid >= tv ? Command{kCg, tr} : Command{kVr, tv};
-  if (tr < m.ratio) return Command{kCg, tr};
-  if (m.vid != tv) return Command{kVr, tv};
+  if (!m.f_known)
+    c = Command{kCg, in.vf.ratio[0]};
+  else if (!m.v_known)
+    c = Command{kVr, tv};
+  else if (tr > m.ratio)
+    c = m.vid >= tv ? Command{kCg, tr} : Command{kVr, tv};
+  else if (tr < m.ratio)
+    c = Command{kCg, tr};
+  else if (m.vid != tv)
+    c = Command{kVr, tv};
+
+  // A port owing 15 answers waits for one
+  if (!c.none() && m.port[c.port].owed >= kOwedMax) return Command{};
   return c;
 }
 
@@ -203,15 +215,19 @@ Model step(const Model& now, const Inputs& in, Events& ev) {
       const bool error = (in.rsp_error[p] >> d) & 1;
       const uint8_t code = in.rsp_code[p][d];
 
-      // Response to an awaited command, else stray
+      // Response to an awaited command when it is the only answer owed, else stray
       bool resolved = false;
-      if (response) {
-        if (port.awaiting && error) {
+      if (response && port.owed > 1) {
+        ++ev.strays;
+        ++ev.strays_older;
+        if (port.awaiting && !error && code == port.code) ++ev.strays_older_matching;
+      } else if (response) {
+        if (port.owed == 1 && port.awaiting && error) {
           cause = p == kVr ? kCauseVrError : kCauseCgError;
           ev.failed[d][p] = true;
           port.awaiting = false;
           resolved = true;
-        } else if (port.awaiting && code == port.code) {
+        } else if (port.owed == 1 && port.awaiting && code == port.code) {
           ev.completed[d][p] = true;
           port.awaiting = false;
           resolved = true;
@@ -230,6 +246,7 @@ Model step(const Model& now, const Inputs& in, Events& ev) {
           }
         }
       }
+      if (response && port.owed > 0) --port.owed;
 
       // Response timeout
       if (port.awaiting && !resolved) {
@@ -253,6 +270,7 @@ Model step(const Model& now, const Inputs& in, Events& ev) {
 
       // Transfer; an expired command's answer will be stray
       if (transfer) {
+        ++port.owed;
         port.valid = false;
         port.count = 0;
         port.awaiting = !port.expired;
@@ -382,7 +400,10 @@ class Bench {
          {"fault vr accept timeout", "fault vr response timeout", "fault vr error", "fault cg accept timeout",
           "fault cg response timeout", "fault cg error", "stray with nothing awaited", "stray wrong code while awaited",
           "late answer discarded during resync", "fault clear then resync complete", "fault set wins over clear",
-          "stray clear with an event", "fault clear with no fault", "accept timeout lowered below the count", "response timeout lowered below the count", "late answer discarded while a command awaits", "stray clear without an event", "stray count saturated",
+          "stray clear with an event", "answer to an older command with more owed",
+          "older answer with the awaited code discarded", "port owes 15 answers", "fault clear with no fault",
+          "accept timeout lowered below the count", "response timeout lowered below the count",
+          "late answer discarded while a command awaits", "stray clear without an event", "stray count saturated",
           "disable with a command outstanding", "retarget while waiting for accept",
           "retarget while awaiting an answer", "retarget in fault", "retarget while disabled",
           "retarget while pending", "retarget while idle and running", "response to an empty domain",
@@ -447,6 +468,12 @@ class Bench {
     bool busy = false;
     for (int d = 0; d < kDomains; ++d) busy |= model_.domain[d].outstanding();
     if (busy) cover_.hit("reset with a command outstanding");
+    // Regulators and clock generators reset with the block, so none owes an answer
+    for (int p = 0; p < kPorts; ++p)
+      for (int d = 0; d < kDomains; ++d) {
+        resp_[p][d].queue.clear();
+        resp_[p][d].last_due = cycle_;
+      }
     dut_->i_rst_n = 0;
     for (int i = 0; i < edges; ++i) {
       drive(in_);
@@ -677,6 +704,7 @@ class Bench {
     if (prev_in_.pending) return fail(who + " issued while the VF table is pending");
     if (m.fault) return fail(who + " issued in fault");
     if (m.outstanding()) return fail(who + " issued with a command outstanding");
+    if (m.port[seen.port].owed >= kOwedMax) return fail(who + " issued while the port owes 15 answers");
     for (const Decision& decision : history_[d])
       if (decision.cycle + kIssueWindow >= cycle_ && decision.command == seen) return;
     std::string expected;
@@ -897,14 +925,20 @@ class Bench {
     }
     if (ev.strays > ev.strays_late_while_awaiting) cover_.hit("stray with nothing awaited");
     if (ev.strays_wrong_code) cover_.hit("stray wrong code while awaited");
+    if (ev.strays_older) cover_.hit("answer to an older command with more owed");
+    if (ev.strays_older_matching) cover_.hit("older answer with the awaited code discarded");
     for (int d = 0; d < kDomains; ++d)
-      if (ev.strays_late_while_awaiting && model_.domain[d].port[kCg].awaiting && ((in_.rsp_valid[kCg] >> d) & 1) &&
-          model_.domain[d].port[kCg].code != in_.rsp_code[kCg][d])
-        cover_.hit("late answer discarded while a command awaits");
+      for (int p = 0; p < kPorts; ++p)
+        if (model_.domain[d].port[p].owed >= kOwedMax) cover_.hit("port owes 15 answers");
     for (int d = 0; d < kDomains; ++d)
-      if (resync_[d] && ev.strays_late_while_awaiting && model_.domain[d].port[kCg].awaiting &&
-          ((in_.rsp_valid[kCg] >> d) & 1) && in_.rsp_code[kCg][d] != model_.domain[d].port[kCg].code &&
-          model_.domain[d].port[kCg].code == in_.vf.ratio[0])
+      for (int p = 0; p < kPorts; ++p) {
+        const PortModel& port = model_.domain[d].port[p];
+        if (port.awaiting && port.owed > 1 && ((in_.rsp_valid[p] >> d) & 1))
+          cover_.hit("late answer discarded while a command awaits");
+      }
+    for (int d = 0; d < kDomains; ++d)
+      if (resync_[d] && model_.domain[d].port[kCg].awaiting && model_.domain[d].port[kCg].owed > 1 &&
+          ((in_.rsp_valid[kCg] >> d) & 1) && model_.domain[d].port[kCg].code == in_.vf.ratio[0])
         cover_.hit("late answer discarded during resync");
 
     // Fault pulse in the cycle whose edge sets the fault
@@ -1216,6 +1250,61 @@ int main(int argc, char** argv) {
     bench.profile().delay_max = 4;
     for (int i = 0; i < 200; ++i) bench.run_cycle();
     bench.profile().clear_pct = 3;
+    std::printf("  failures so far %d\n", bench.failures());
+  }
+
+  // Two late answers: the first carries the code the newest command awaits and
+  // must not complete it, because older answers are still owed
+  {
+    std::printf("case two late answers\n");
+    if (!bench.drain(20000)) bench.fail("sequencers did not become inactive after disable");
+    Profile slow;
+    slow.name = "two late answers";
+    slow.ready_pct = 100;
+    slow.delay_min = 300;
+    slow.delay_max = 300;
+    slow.clear_pct = 0;
+    slow.retarget_pct = 0;
+    bench.profile() = slow;
+    in.accept_timeout = 0;
+    in.response_timeout = 10;
+    in.enable = true;
+    for (int round = 0; round < 2; ++round) {
+      for (int i = 0; i < 30; ++i) bench.run_cycle();
+      if (round == 1) in.response_timeout = 0;
+      bench.profile().clear_pct = 100;
+      bench.run_cycle();
+      bench.profile().clear_pct = 0;
+    }
+    for (int i = 0; i < 400; ++i) bench.run_cycle();
+    in.response_timeout = 50;
+    bench.profile().delay_min = 1;
+    bench.profile().delay_max = 8;
+    for (int i = 0; i < 300; ++i) bench.run_cycle();
+    std::printf("  failures so far %d\n", bench.failures());
+  }
+
+  // A port owing 15 answers issues nothing until one arrives
+  {
+    std::printf("case fifteen answers owed\n");
+    if (!bench.drain(20000)) bench.fail("sequencers did not become inactive after disable");
+    Profile slow;
+    slow.name = "fifteen owed";
+    slow.ready_pct = 100;
+    slow.delay_min = 2000;
+    slow.delay_max = 2000;
+    slow.clear_pct = 100;
+    slow.retarget_pct = 0;
+    bench.profile() = slow;
+    in.accept_timeout = 0;
+    in.response_timeout = 3;
+    in.enable = true;
+    for (int i = 0; i < 2600; ++i) bench.run_cycle();
+    in.response_timeout = 50;
+    bench.profile().delay_min = 1;
+    bench.profile().delay_max = 8;
+    bench.profile().clear_pct = 3;
+    for (int i = 0; i < 300; ++i) bench.run_cycle();
     std::printf("  failures so far %d\n", bench.failures());
   }
 
