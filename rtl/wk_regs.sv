@@ -113,6 +113,9 @@ module wk_regs
   domain_mask_t     [  NUM_SITES-1:0] site_mask_r;
   droop_cfg_t                         droop_cfg_r;
   logic             [NUM_DOMAINS-1:0] esc_status_r;
+  logic             [  NUM_SITES-1:0] miss_clear;
+  logic             [  NUM_SITES-1:0] stuck_clear;
+  logic             [NUM_DOMAINS-1:0] esc_clear;
 
   // Loop group, shadow and active
   budget_t                            budget_ceil_shadow_r;
@@ -406,6 +409,11 @@ module wk_regs
   // ------------------------------------------------------------------
   // Sense and droop settings
 
+  // Take W1C masks from the completing write
+  assign miss_clear = (wr_fire && sel_r == SEL_FAULT_MISS_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0;
+  assign stuck_clear = (wr_fire && sel_r == SEL_FAULT_STUCK_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0;
+  assign esc_clear = (wr_fire && sel_r == SEL_DROOP_ESC_STATUS) ? i_pwdata[NUM_DOMAINS-1:0] : '0;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int site = 0; site < NUM_SITES; site++) begin
@@ -456,15 +464,9 @@ module wk_regs
       end
 
       // Keep sticky statuses, set wins over clear
-      miss_status_r <= (miss_status_r &
-                        ~((wr_fire && sel_r == SEL_FAULT_MISS_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0))
-                       | i_miss_set;
-      stuck_status_r <= (stuck_status_r &
-                         ~((wr_fire && sel_r == SEL_FAULT_STUCK_STATUS) ? i_pwdata[NUM_SITES-1:0] : '0))
-                        | i_stuck_set;
-      esc_status_r <= (esc_status_r &
-                       ~((wr_fire && sel_r == SEL_DROOP_ESC_STATUS) ? i_pwdata[NUM_DOMAINS-1:0] : '0))
-                      | i_escalate;
+      miss_status_r  <= (miss_status_r & ~miss_clear) | i_miss_set;
+      stuck_status_r <= (stuck_status_r & ~stuck_clear) | i_stuck_set;
+      esc_status_r   <= (esc_status_r & ~esc_clear) | i_escalate;
     end
   end
 
@@ -629,7 +631,8 @@ module wk_regs
   assert property (p_error_with_ready);
 
   property p_rdata_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) (!o_pready || o_pslverr || i_pwrite) |-> (o_prdata == '0);
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (!o_pready || o_pslverr || i_pwrite) |-> (o_prdata == '0);
   endproperty
   a_rdata_zero :
   assert property (p_rdata_zero);
