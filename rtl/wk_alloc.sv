@@ -553,6 +553,10 @@ module wk_alloc
       a_empty_levels :
       assert property (@(posedge i_clk) !i_rst_n ||
           ((o_domain_target[domain] == '0) && (o_domain_req[domain] == '0)));
+
+      a_empty_target :
+      assert property (@(posedge i_clk) !i_rst_n ||
+          ((state_r != ST_TARGET) && (state_r != ST_FINISH)) || (dom_target_r[domain] == '0));
     end
   end
 `endif
