@@ -202,7 +202,7 @@ Fluid fluid_lambda(const Terms& t, uint64_t budget) {
   return f;
 }
 
-std::string hex_core(const char* what, int core, uint64_t seen, uint64_t expected) {
+std::string core_message(const char* what, int core, uint64_t seen, uint64_t expected) {
   std::ostringstream s;
   s << what << " core " << core << ": " << seen << " expected " << expected;
   return s.str();
@@ -255,7 +255,7 @@ std::string alloc_ref_check(const AllocInput& in, const AllocResult& out) {
   std::vector<uint64_t> base(n);
   for (int c = 0; c < n; ++c) {
     const uint64_t boost = out.boost_ack[c] ? in.quantum : 0;
-    if (out.grant[c] < boost) return hex_core("grant below the quantum of an acknowledged", c, out.grant[c], boost);
+    if (out.grant[c] < boost) return core_message("grant below the quantum of an acknowledged", c, out.grant[c], boost);
     base[c] = out.grant[c] - boost;
   }
 
@@ -267,9 +267,9 @@ std::string alloc_ref_check(const AllocInput& in, const AllocResult& out) {
     for (int c = 0; c < n; ++c) {
       // Fluid share s* m with s* = B / M
       if (static_cast<u128>(base[c]) * t.min_sum > static_cast<u128>(in.budget) * t.minimum[c])
-        return hex_core("scaled grant above the fluid share,", c, base[c], t.minimum[c]);
+        return core_message("scaled grant above the fluid share,", c, base[c], t.minimum[c]);
       const uint64_t expect = (j * t.minimum[c]) / kScaleSteps;
-      if (base[c] != expect) return hex_core("scaled grant", c, base[c], expect);
+      if (base[c] != expect) return core_message("scaled grant", c, base[c], expect);
     }
   } else {
     const Fluid f = fluid_lambda(t, in.budget);
@@ -277,13 +277,13 @@ std::string alloc_ref_check(const AllocInput& in, const AllocResult& out) {
     if (!f.unbounded) k = std::min<uint64_t>(kLambdaTop, static_cast<uint64_t>((f.num * kLambdaSteps) / f.den));
     for (int c = 0; c < n; ++c) {
       const uint64_t headroom = t.demand[c] - t.minimum[c];
-      if (base[c] < t.minimum[c]) return hex_core("grant below the minimum in force,", c, base[c], t.minimum[c]);
-      if (base[c] > t.demand[c]) return hex_core("grant above the demand,", c, base[c], t.demand[c]);
+      if (base[c] < t.minimum[c]) return core_message("grant below the minimum in force,", c, base[c], t.minimum[c]);
+      if (base[c] > t.demand[c]) return core_message("grant above the demand,", c, base[c], t.demand[c]);
       // Fluid share m + min(e, lambda* w)
       if (!f.unbounded && static_cast<u128>(base[c] - t.minimum[c]) * f.den > f.num * t.weight[c])
-        return hex_core("grant above the fluid share,", c, base[c], t.minimum[c]);
+        return core_message("grant above the fluid share,", c, base[c], t.minimum[c]);
       const uint64_t expect = t.minimum[c] + std::min<uint64_t>(headroom, (k * t.weight[c]) / kLambdaSteps);
-      if (base[c] != expect) return hex_core("filled grant", c, base[c], expect);
+      if (base[c] != expect) return core_message("filled grant", c, base[c], expect);
     }
   }
 
@@ -293,7 +293,7 @@ std::string alloc_ref_check(const AllocInput& in, const AllocResult& out) {
   for (int step = 0; step < n; ++step) {
     const int c = static_cast<int>((in.pass_index + static_cast<uint32_t>(step)) % static_cast<uint32_t>(n));
     const bool admit = in.boost_req[c] && running + in.quantum <= in.budget;
-    if (admit != out.boost_ack[c]) return hex_core("boost acknowledge", c, out.boost_ack[c], admit);
+    if (admit != out.boost_ack[c]) return core_message("boost acknowledge", c, out.boost_ack[c], admit);
     if (admit) running += in.quantum;
   }
 
@@ -301,14 +301,14 @@ std::string alloc_ref_check(const AllocInput& in, const AllocResult& out) {
   for (int d = 0; d < kDomains; ++d) {
     const int members = alloc_domain_cores(d, n);
     const uint8_t req = members ? t.req[d] : 0;
-    if (out.req[d] != req) return hex_core("requested level of domain", d, out.req[d], req);
+    if (out.req[d] != req) return core_message("requested level of domain", d, out.req[d], req);
     uint64_t granted = 0;
     for (int c = 0; c < n; ++c)
       if (alloc_core_domain(c, n) == d) granted += out.grant[c];
     uint8_t target = 0;
     for (int l = 0; members && l <= req; ++l)
       if (static_cast<uint64_t>(in.power[l]) * members <= granted) target = static_cast<uint8_t>(l);
-    if (out.target[d] != target) return hex_core("target level of domain", d, out.target[d], target);
+    if (out.target[d] != target) return core_message("target level of domain", d, out.target[d], target);
   }
   return "";
 }
