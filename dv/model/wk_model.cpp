@@ -15,6 +15,7 @@ constexpr uint32_t kCountMax = 65535;
 constexpr uint64_t kPeriod = 4000;
 constexpr uint64_t kPassBound = 1000;
 constexpr uint64_t kIssueBound = 4;
+constexpr uint32_t kOwedLimit = 15;
 
 // Interrupt status bits
 constexpr uint8_t kIrqSenseFault = 1u << 0;
@@ -81,6 +82,7 @@ uint8_t Model::nominal_vid(int domain) const {
 void Model::reset_state() {
   in_reset_ = true;
   site_config_.assign(kNumSites, SiteConfig());
+  prepared_first_.assign(kNumSites, Prepared());
   prepared_.assign(kNumSites, Prepared());
   sites_.assign(kNumSites, Site());
   site_mask_.assign(kNumSites, 0);
@@ -274,6 +276,8 @@ void Model::check_issue(int d, int port, uint8_t code, const PortSample& s) {
     error(s.cycle, what + " issued in fault");
   } else if (outstanding(d)) {
     error(s.cycle, what + " issued with a command outstanding");
+  } else if (q.owed[port] >= kOwedLimit) {
+    error(s.cycle, what + " issued while the port owes " + std::to_string(q.owed[port]) + " answers");
   } else {
     const Decision now = decide(d, result_.target[d]);
     Decision seen;
@@ -283,8 +287,10 @@ void Model::check_issue(int d, int port, uint8_t code, const PortSample& s) {
     bool ok = now == seen;
     if (!ok && rise <= q.target_edge + kIssueBound) ok = decide(d, q.previous_target) == seen;
     if (!ok && pass_.pending && decide(d, pass_.next.target[d]) == seen) {
+      // The pass ended at or before the rise, so PERIOD may have set at this edge or earlier
       ok = true;
-      commit_pass(rise, true, s.cycle);
+      commit_pass(rise - 1, true, s.cycle);
+      period_unsure_ = true;
     }
     if (!ok) {
       std::string expected = now.valid ? std::string(port_name(now.port)) + " command " + std::to_string(now.code)
@@ -343,7 +349,8 @@ void Model::compare_outputs(const PortSample& s) {
   const uint32_t seen = s.prdata & r.mask;
   if (seen != (r.value & r.mask)) {
     if (r.has_alternative && seen == (r.alternative & r.mask)) {
-      if (r.alternative_is_pass && pass_.pending) commit_pass(edge_ - 1, false, s.cycle);
+      // The read shows the state of its first access cycle, two edges back
+      if (r.alternative_is_pass && pass_.pending) commit_pass(edge_ - 3, false, s.cycle);
       if (r.alternative_is_period) {
         irq_status_ = static_cast<uint8_t>((irq_status_ & ~kIrqPeriod) | (r.alternative & kIrqPeriod));
         period_unsure_ = false;
@@ -389,10 +396,11 @@ void Model::step(const PortSample& s) {
   step_domains();
   step_sites(s);
 
-  // Capture the preparation register
+  // Advance the two preparation registers
+  prepared_ = prepared_first_;
   for (int site = 0; site < kNumSites; ++site) {
-    prepared_[site].config = site_config_[site];
-    prepared_[site].nominal = nominal_vid(site_config_[site].home);
+    prepared_first_[site].config = site_config_[site];
+    prepared_first_[site].nominal = nominal_vid(site_config_[site].home);
   }
 
   step_dvfs(s);

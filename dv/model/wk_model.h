@@ -209,6 +209,7 @@ class Model {
 
   // Sense and droop
   std::vector<SiteConfig> site_config_ = std::vector<SiteConfig>(kNumSites);
+  std::vector<Prepared> prepared_first_ = std::vector<Prepared>(kNumSites);
   std::vector<Prepared> prepared_ = std::vector<Prepared>(kNumSites);
   std::vector<Site> sites_ = std::vector<Site>(kNumSites);
   std::vector<uint8_t> site_mask_ = std::vector<uint8_t>(kNumSites);
