@@ -1,0 +1,114 @@
+// Proof wrapper for the allocator
+
+module fv_alloc
+  import wk_pkg::*;
+#(
+    parameter int FV_CORES = 4,
+    parameter int POWER_BITS = POWER_W,
+    parameter int WEIGHT_BITS = WEIGHT_W,
+    parameter int BUDGET_BITS = BUDGET_W
+) (
+    input logic                       i_clk,
+    input logic                       i_rst_n,
+    input logic                       i_start,
+    input budget_t                    i_budget,
+    input power_t                     i_quantum,
+    input power_t    [  FV_CORES-1:0] i_core_min,
+    input weight_t   [  FV_CORES-1:0] i_core_weight,
+    input vf_entry_t [NUM_LEVELS-1:0] i_vf,
+    input level_t    [  FV_CORES-1:0] i_core_req_level,
+    input logic      [  FV_CORES-1:0] i_core_boost_req
+);
+
+  localparam int TOTAL_W = BUDGET_W + 2;
+
+  localparam power_t POWER_MASK = power_t'((1 << POWER_BITS) - 1);
+  localparam weight_t WEIGHT_MASK = weight_t'((1 << WEIGHT_BITS) - 1);
+  localparam budget_t BUDGET_MASK = budget_t'((1 << BUDGET_BITS) - 1);
+
+  budget_t budget_in;
+  power_t quantum_in;
+  power_t [FV_CORES-1:0] core_min_in;
+  weight_t [FV_CORES-1:0] core_weight_in;
+  vf_entry_t [NUM_LEVELS-1:0] vf_in;
+
+  logic first_r;
+  logic checked_r;
+  logic [TOTAL_W-1:0] grant_total;
+
+  power_t [FV_CORES-1:0] core_grant;
+  logic [FV_CORES-1:0] core_boost_ack;
+  level_t [NUM_DOMAINS-1:0] domain_target;
+  level_t [NUM_DOMAINS-1:0] domain_req;
+  logic done;
+  logic busy;
+  budget_t grant_sum;
+  budget_t budget;
+  logic scaled;
+  logic [ALLOC_CYCLES_W-1:0] cycles;
+
+  // Narrow the settings where the job asks for it
+  always_comb begin
+    budget_in  = i_budget & BUDGET_MASK;
+    quantum_in = i_quantum & POWER_MASK;
+    vf_in      = i_vf;
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      vf_in[level].power = i_vf[level].power & POWER_MASK;
+    end
+    for (int core = 0; core < FV_CORES; core++) begin
+      core_min_in[core]    = i_core_min[core] & POWER_MASK;
+      core_weight_in[core] = i_core_weight[core] & WEIGHT_MASK;
+    end
+  end
+
+  wk_alloc #(
+      .NUM_CORES(FV_CORES)
+  ) u_alloc (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sample        (i_start),
+      .i_start         (i_start),
+      .i_budget        (budget_in),
+      .i_quantum       (quantum_in),
+      .i_core_min      (core_min_in),
+      .i_core_weight   (core_weight_in),
+      .i_vf            (vf_in),
+      .i_core_req_level(i_core_req_level),
+      .i_core_boost_req(i_core_boost_req),
+      .o_core_grant    (core_grant),
+      .o_core_boost_ack(core_boost_ack),
+      .o_domain_target (domain_target),
+      .o_domain_req    (domain_req),
+      .o_done          (done),
+      .o_busy          (busy),
+      .o_grant_sum     (grant_sum),
+      .o_budget        (budget),
+      .o_scaled        (scaled),
+      .o_cycles        (cycles)
+  );
+
+  // Start from reset
+  initial first_r = 1'b1;
+  initial checked_r = 1'b0;
+
+  always_ff @(posedge i_clk) begin
+    first_r <= 1'b0;
+    if (!i_rst_n) begin
+      checked_r <= 1'b1;
+    end
+  end
+
+  // Sum the registered grants
+  always_comb begin
+    grant_total = '0;
+    for (int core = 0; core < FV_CORES; core++) begin
+      grant_total = grant_total + TOTAL_W'(core_grant[core]);
+    end
+  end
+
+  assume property (@(posedge i_clk) !first_r || !i_rst_n);
+  assume property (@(posedge i_clk) !i_start || !busy);
+
+  assert property (@(posedge i_clk) !checked_r || !i_rst_n || (grant_total <= TOTAL_W'(budget)));
+
+endmodule
