@@ -23,6 +23,8 @@ module fv_droop_bound
   localparam int STAGES = 3;
   localparam logic [CAL_GAIN_W-1:0] GAIN_UNIT = 14'h1000;
   localparam logic [CAL_GAIN_W-1:0] GAIN_PLANT = 14'h2800;
+  localparam logic [CAL_GAIN_W-1:0] GAIN_LEAST = 14'h0001;
+  localparam logic [CAL_GAIN_W-1:0] GAIN_MOST = 14'h3fff;
 
   typedef logic signed [CHECK_W-1:0] check_t;
 
@@ -165,7 +167,8 @@ module fv_droop_bound
     if (!started_r) assume (!i_rst_n);
     if (started_r) assume (i_site_cfg == site_cfg_r && i_nominal_vid == nominal_vid_r);
     for (int s = 0; s < NUM_SITES; s++) begin
-      assume (i_site_cfg[s].gain == GAIN_UNIT || i_site_cfg[s].gain == GAIN_PLANT);
+      assume (i_site_cfg[s].gain == GAIN_UNIT || i_site_cfg[s].gain == GAIN_PLANT ||
+              i_site_cfg[s].gain == GAIN_LEAST || i_site_cfg[s].gain == GAIN_MOST);
     end
   end
 
