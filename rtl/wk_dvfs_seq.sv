@@ -33,6 +33,9 @@ module wk_dvfs_seq
 );
 
   localparam logic [DVFS_TIMEOUT_W-1:0] ELAPSED_MAX = '1;
+  localparam int OWED_W = 4;
+  localparam logic [OWED_W-1:0] OWED_MAX = '1;
+  localparam logic [OWED_W-1:0] OWED_ONE = OWED_W'(1);
 
   // Command ports
   logic vr_valid_r;
@@ -47,6 +50,12 @@ module wk_dvfs_seq
   ratio_t cg_ratio_nxt;
   logic cg_wait_r;
   logic cg_wait_nxt;
+
+  // Answers owed by each responder
+  logic [OWED_W-1:0] vr_owed_r;
+  logic [OWED_W-1:0] vr_owed_nxt;
+  logic [OWED_W-1:0] cg_owed_r;
+  logic [OWED_W-1:0] cg_owed_nxt;
 
   // Accept timeout already taken for the command on offer
   logic offer_failed_r;
@@ -94,6 +103,8 @@ module wk_dvfs_seq
   vid_t target_vid;
   ratio_t target_ratio;
   ratio_t base_ratio;
+  logic vr_want;
+  logic cg_want;
   logic vr_issue;
   logic cg_issue;
   vid_t issue_vid;
@@ -103,11 +114,13 @@ module wk_dvfs_seq
   // Classify this cycle's transfers and responses
   assign vr_transfer = vr_valid_r && i_vr_cmd_ready;
   assign cg_transfer = cg_valid_r && i_cg_cmd_ready;
-  assign vr_rsp_done = vr_wait_r && i_vr_rsp_valid && !i_vr_rsp_error && (i_vr_rsp_vid == vr_vid_r);
-  assign vr_rsp_fail = vr_wait_r && i_vr_rsp_valid && i_vr_rsp_error;
-  assign cg_rsp_done = cg_wait_r && i_cg_rsp_valid && !i_cg_rsp_error &&
+  // Only the last answer owed can belong to the awaited command
+  assign vr_rsp_done = vr_wait_r && (vr_owed_r == OWED_ONE) && i_vr_rsp_valid && !i_vr_rsp_error &&
+      (i_vr_rsp_vid == vr_vid_r);
+  assign vr_rsp_fail = vr_wait_r && (vr_owed_r == OWED_ONE) && i_vr_rsp_valid && i_vr_rsp_error;
+  assign cg_rsp_done = cg_wait_r && (cg_owed_r == OWED_ONE) && i_cg_rsp_valid && !i_cg_rsp_error &&
       (i_cg_rsp_ratio == cg_ratio_r);
-  assign cg_rsp_fail = cg_wait_r && i_cg_rsp_valid && i_cg_rsp_error;
+  assign cg_rsp_fail = cg_wait_r && (cg_owed_r == OWED_ONE) && i_cg_rsp_valid && i_cg_rsp_error;
   assign o_vr_stray = i_vr_rsp_valid && !vr_rsp_done && !vr_rsp_fail;
   assign o_cg_stray = i_cg_rsp_valid && !cg_rsp_done && !cg_rsp_fail;
 
@@ -134,27 +147,47 @@ module wk_dvfs_seq
 
   // Pick the first command that applies
   always_comb begin
-    vr_issue = 1'b0;
-    cg_issue = 1'b0;
+    vr_want = 1'b0;
+    cg_want = 1'b0;
     issue_vid = target_vid;
     issue_ratio = target_ratio;
     if (running && idle) begin
       if (!f_known_r) begin
-        cg_issue = 1'b1;
+        cg_want = 1'b1;
         issue_ratio = base_ratio;
       end else if (!v_known_r) begin
-        vr_issue = 1'b1;
+        vr_want = 1'b1;
       end else if (target_ratio > ratio_r) begin
         if (vid_r >= target_vid) begin
-          cg_issue = 1'b1;
+          cg_want = 1'b1;
         end else begin
-          vr_issue = 1'b1;
+          vr_want = 1'b1;
         end
       end else if (target_ratio < ratio_r) begin
-        cg_issue = 1'b1;
+        cg_want = 1'b1;
       end else if (vid_r != target_vid) begin
-        vr_issue = 1'b1;
+        vr_want = 1'b1;
       end
+    end
+  end
+
+  // Hold the command while its port owes the most answers it can count
+  assign vr_issue = vr_want && (vr_owed_r != OWED_MAX);
+  assign cg_issue = cg_want && (cg_owed_r != OWED_MAX);
+
+  // Count owed answers, up at each transfer and down at each response
+  always_comb begin
+    vr_owed_nxt = vr_owed_r;
+    if (vr_transfer && !(i_vr_rsp_valid && (vr_owed_r != '0))) begin
+      vr_owed_nxt = vr_owed_r + OWED_ONE;
+    end else if (!vr_transfer && i_vr_rsp_valid && (vr_owed_r != '0)) begin
+      vr_owed_nxt = vr_owed_r - OWED_ONE;
+    end
+    cg_owed_nxt = cg_owed_r;
+    if (cg_transfer && !(i_cg_rsp_valid && (cg_owed_r != '0))) begin
+      cg_owed_nxt = cg_owed_r + OWED_ONE;
+    end else if (!cg_transfer && i_cg_rsp_valid && (cg_owed_r != '0)) begin
+      cg_owed_nxt = cg_owed_r - OWED_ONE;
     end
   end
 
@@ -262,6 +295,8 @@ module wk_dvfs_seq
       cg_valid_r <= 1'b0;
       cg_ratio_r <= '0;
       cg_wait_r <= 1'b0;
+      vr_owed_r <= '0;
+      cg_owed_r <= '0;
       offer_failed_r <= 1'b0;
       elapsed_r <= '0;
       vid_r <= '0;
@@ -277,6 +312,8 @@ module wk_dvfs_seq
       cg_valid_r <= cg_valid_nxt;
       cg_ratio_r <= cg_ratio_nxt;
       cg_wait_r <= cg_wait_nxt;
+      vr_owed_r <= vr_owed_nxt;
+      cg_owed_r <= cg_owed_nxt;
       offer_failed_r <= offer_failed_nxt;
       elapsed_r <= elapsed_nxt;
       vid_r <= vid_nxt;
@@ -394,6 +431,18 @@ module wk_dvfs_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) codes_safe);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cg_live || cg_command_safe);
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !vr_live || vr_command_safe);
+
+  // Owed counts never wrap, and an awaited command is owed an answer when it transfers
+  // verilog_format: off
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(i_rst_n && vr_transfer) || (vr_owed_r != '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(i_rst_n && cg_transfer) || (cg_owed_r != '0));
+  // verilog_format: on
+
+  // A command on offer always has room in its owed count
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !vr_valid_r || (vr_owed_r != OWED_MAX));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !cg_valid_r || (cg_owed_r != OWED_MAX));
 
   // A domain in fault has no live command
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault_r || (!cg_live && !vr_live));
