@@ -160,7 +160,7 @@ mutants:
 
 # Commands the targets call, for CI to check
 tool-list:
-	@echo $(VERILATOR) $(SLANG) $(SBY) $(PYTHON) $(TOOL_COMMANDS)
+	@echo $(VERILATOR) $(SLANG) $(SBY) yosys $(PYTHON) $(TOOL_COMMANDS)
 
 clean:
 	rm -rf $(BUILD)
