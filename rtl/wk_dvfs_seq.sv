@@ -114,6 +114,7 @@ module wk_dvfs_seq
   // Classify this cycle's transfers and responses
   assign vr_transfer = vr_valid_r && i_vr_cmd_ready;
   assign cg_transfer = cg_valid_r && i_cg_cmd_ready;
+
   // Only the last answer owed can belong to the awaited command
   assign vr_rsp_done = vr_wait_r && (vr_owed_r == OWED_ONE) && i_vr_rsp_valid && !i_vr_rsp_error &&
       (i_vr_rsp_vid == vr_vid_r);
@@ -142,6 +143,7 @@ module wk_dvfs_seq
   assign target_ratio = i_vf[i_target].ratio;
   assign base_ratio = i_vf[0].ratio;
 
+  // Decide only while enabled, committed, with cores and out of fault
   assign running = i_cfg.enable && !i_vf_pending && HAS_CORES && !fault_r;
   assign idle = !busy;
 

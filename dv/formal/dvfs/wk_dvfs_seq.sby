@@ -1,3 +1,7 @@
+# One DVFS sequencer with free responders that follow the port rules.
+# prove: k-induction over the sequencer's own assertions, any ordered VF table.
+# plant: the frequency in force is supported by the voltage in force, bounded to 20 cycles.
+# Run from the repository root.
 [tasks]
 prove
 plant
