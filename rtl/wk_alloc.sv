@@ -433,40 +433,59 @@ module wk_alloc
 `endif
 
 `ifdef WK_ALLOC_CHECKS
-  localparam int TOTAL_W = BUDGET_W + TREE_LEVELS + 1;
+  localparam int TREE_WIDTH = 1 << TREE_LEVELS;
 
-  logic [TOTAL_W-1:0] grant_total;
-  logic [TOTAL_W-1:0] min_total;
-  logic [TOTAL_W-1:0] lane_total;
-  logic [TOTAL_W-1:0] boost_total;
-  logic [  SUM_W-1:0] held_total;
-  logic               lane_wide;
-  logic               demand_wide;
-  logic               in_search;
-  logic               before_walk;
-  logic               in_walk;
-  logic               after_grant;
-  logic               done_prev_r;
+  typedef logic [NUM_CORES-1:0][ACC_W-1:0] lane_values_t;
 
-  // Sum the grants, minimums and accepted terms
+  logic         [SUM_W-1:0] grant_total;
+  logic         [SUM_W-1:0] min_total;
+  logic         [SUM_W-1:0] lane_total;
+  logic         [SUM_W-1:0] boosted_total;
+  logic         [SUM_W-1:0] held_total;
+  logic                     lane_wide;
+  logic                     demand_wide;
+  logic                     in_search;
+  logic                     before_walk;
+  logic                     in_walk;
+  logic                     after_grant;
+  logic                     done_prev_r;
+
+  lane_values_t             output_values;
+  lane_values_t             min_values;
+  lane_values_t             lane_values;
+  lane_values_t             boosted_values;
+
+  // Sum in the pairing of the adder tree, so that the proof compares like with like
+  function automatic logic [SUM_W-1:0] tree_total(input lane_values_t values);
+    logic [2*TREE_WIDTH-1:0][SUM_W-1:0] node;
+    node = '0;
+    for (int index = 0; index < NUM_CORES; index++) begin
+      node[TREE_WIDTH+index] = SUM_W'(values[index]);
+    end
+    for (int index = TREE_WIDTH - 1; index > 0; index--) begin
+      node[index] = node[2*index] + node[2*index+1];
+    end
+    return node[1];
+  endfunction
+
   always_comb begin
-    grant_total = '0;
-    min_total   = '0;
-    lane_total  = '0;
-    boost_total = '0;
-    held_total  = '0;
     lane_wide   = 1'b0;
     demand_wide = 1'b0;
     for (int core = 0; core < NUM_CORES; core++) begin
-      grant_total += TOTAL_W'(o_core_grant[core]);
-      min_total += TOTAL_W'(lane_min[core]);
-      lane_total += TOTAL_W'(lane_grant[core]);
-      boost_total += ack_r[core] ? TOTAL_W'(quantum_r) : '0;
-      held_total += SUM_W'(lane_held[core]);
+      output_values[core]  = ACC_W'(o_core_grant[core]);
+      min_values[core]     = ACC_W'(lane_min[core]);
+      lane_values[core]    = ACC_W'(lane_grant[core]);
+      boosted_values[core] = ACC_W'(lane_grant[core]) + (ack_r[core] ? ACC_W'(quantum_r) : '0);
       lane_wide |= lane_grant[core][POWER_W];
-      demand_wide |= (TOTAL_W'(lane_min[core]) + TOTAL_W'(lane_excess[core])) > TOTAL_W'(power_t'('1));
+      demand_wide |= (ACC_W'(lane_min[core]) + ACC_W'(lane_excess[core])) > ACC_W'(power_t'('1));
     end
   end
+
+  assign grant_total = tree_total(output_values);
+  assign min_total = tree_total(min_values);
+  assign lane_total = tree_total(lane_values);
+  assign boosted_total = tree_total(boosted_values);
+  assign held_total = tree_total(lane_held);
 
   assign in_search = (state_r == ST_INIT) || (state_r == ST_SEARCH) || (state_r == ST_GRANT);
   assign before_walk = (state_r == ST_REQ) || (state_r == ST_DEMAND) || (state_r == ST_MIN_SUM) ||
@@ -477,7 +496,7 @@ module wk_alloc
 
   // Registered grants within the registered budget
   a_grant_sum :
-  assert property (@(posedge i_clk) !i_rst_n || (grant_total <= TOTAL_W'(o_budget)));
+  assert property (@(posedge i_clk) !i_rst_n || (grant_total <= SUM_W'(o_budget)));
 
   a_grant_sum_reg :
   assert property (@(posedge i_clk) !i_rst_n || (o_grant_sum <= o_budget));
@@ -485,8 +504,8 @@ module wk_alloc
   // Search targets and the accepted terms
   a_fill_target :
   assert property (@(posedge i_clk) !i_rst_n || !in_search || scaled_r ||
-      ((min_total <= TOTAL_W'(budget_r)) &&
-       (target_r == (SUM_W'(budget_r) - SUM_W'(min_total)) << FILL_SHIFT)));
+      ((min_total <= SUM_W'(budget_r)) &&
+       (target_r == (SUM_W'(budget_r) - min_total) << FILL_SHIFT)));
 
   a_scale_target :
   assert property (@(posedge i_clk) !i_rst_n || !in_search || !scaled_r ||
@@ -509,11 +528,11 @@ module wk_alloc
       !(in_walk || (state_r == ST_GRANT_SUM)) || !lane_wide);
 
   a_grants_fit :
-  assert property (@(posedge i_clk) !i_rst_n || !after_grant || (lane_total <= TOTAL_W'(budget_r)));
+  assert property (@(posedge i_clk) !i_rst_n || !after_grant || (lane_total <= SUM_W'(budget_r)));
 
   a_walk_balance :
   assert property (@(posedge i_clk) !i_rst_n || !in_walk ||
-      (lane_total + boost_total + TOTAL_W'(headroom_r) == TOTAL_W'(budget_r)));
+      (boosted_total + SUM_W'(headroom_r) == SUM_W'(budget_r)));
 
   a_walk_length :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_WALK) ||
@@ -526,7 +545,7 @@ module wk_alloc
 
   a_grant_total :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_TARGET && state_r != ST_FINISH) ||
-      (TOTAL_W'(grant_sum_r) == lane_total));
+      (SUM_W'(grant_sum_r) == lane_total));
 
   // Handshake
   always_ff @(posedge i_clk) begin
