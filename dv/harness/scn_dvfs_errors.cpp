@@ -54,6 +54,12 @@ WK_SCENARIO(dvfs_errors,
   const uint64_t cleared_late = ctx.cycle();
   ctx.write_ok(WK_PCU_DVFS_FAULT, bit_late);
 
+  // Until the clock generator has answered both commands, no voltage command may start
+  uint64_t early_voltage = 0;
+  ctx.after_edge.push_back([&](const PortSample& s) {
+    if (s.vr_cmd_valid[cg_late] && ctx.plants.cg[cg_late].pending() > 0) ++early_voltage;
+  });
+
   // The other three faults
   uint32_t want = (1u << cg_error) | (1u << vr_error) | (1u << cg_stall);
   for (int d : {cg_error, vr_error, cg_stall}) {
@@ -109,4 +115,8 @@ WK_SCENARIO(dvfs_errors,
               "the late answer came before the fault clear; the stimulus missed its window");
   }
   ctx.expect_read(WK_PCU_DVFS_STRAY, 2, 0xffff, "DVFS_STRAY (late answer and stalled command)");
+  ctx.check(early_voltage == 0,
+            "domain %d raised a voltage command while its resynchronizing frequency command was unanswered "
+            "(%llu cycles); the late answer completed it",
+            cg_late, static_cast<unsigned long long>(early_voltage));
 }
