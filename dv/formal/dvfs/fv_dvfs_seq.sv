@@ -23,7 +23,11 @@ module fv_dvfs_seq
 );
 
   // Owed answers per port, oldest first
+`ifdef QUEUE_DEEP
+  localparam int QUEUE_DEPTH = 3;
+`else
   localparam int QUEUE_DEPTH = 2;
+`endif
 
   logic first_r;
   vid_t plant_vid_r;
@@ -136,14 +140,18 @@ module fv_dvfs_seq
       plant_vid_r   <= plant_vid_nxt;
       plant_ratio_r <= plant_ratio_nxt;
       if (vr_answer) begin
-        vr_queue_r[0] <= vr_queue_r[1];
+        for (int slot = 0; slot < QUEUE_DEPTH - 1; slot++) begin
+          vr_queue_r[slot] <= vr_queue_r[slot+1];
+        end
       end
       if (vr_transfer) begin
         vr_queue_r[vr_count_r-2'(vr_answer)] <= vr_cmd_vid;
       end
       vr_count_r <= vr_count_r + 2'(vr_transfer) - 2'(vr_answer);
       if (cg_answer) begin
-        cg_queue_r[0] <= cg_queue_r[1];
+        for (int slot = 0; slot < QUEUE_DEPTH - 1; slot++) begin
+          cg_queue_r[slot] <= cg_queue_r[slot+1];
+        end
       end
       if (cg_transfer) begin
         cg_queue_r[cg_count_r-2'(cg_answer)] <= cg_cmd_ratio;
