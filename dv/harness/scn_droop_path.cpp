@@ -80,9 +80,12 @@ struct Sensors {
 
   Sensors() : code(kNumSites, 320), valid(kNumSites, true) {}
 
+  // A crossing on domains without cores has no throttle to time, so it is not armed
   void cross(int site, int new_code, int level, uint8_t domains) {
     code[site] = static_cast<uint16_t>(new_code);
-    armed.push_back({level, domains, -1});
+    bool has_core = false;
+    for (int core = 0; core < kNumCores; ++core) has_core |= ((domains >> domain_of_core(core)) & 1) != 0;
+    if (has_core) armed.push_back({level, domains, -1});
   }
 
   bool reached(const PortSample& s, const Crossing& c) const {
