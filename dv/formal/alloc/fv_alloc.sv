@@ -4,9 +4,7 @@ module fv_alloc
   import wk_pkg::*;
 #(
     parameter int FV_CORES = 4,
-    parameter int POWER_BITS = POWER_W,
-    parameter int WEIGHT_BITS = WEIGHT_W,
-    parameter int BUDGET_BITS = BUDGET_W
+    parameter bit EAGER_START = 1'b0
 ) (
     input logic                       i_clk,
     input logic                       i_rst_n,
@@ -21,16 +19,6 @@ module fv_alloc
 );
 
   localparam int TOTAL_W = BUDGET_W + 2;
-
-  localparam power_t POWER_MASK = power_t'((1 << POWER_BITS) - 1);
-  localparam weight_t WEIGHT_MASK = weight_t'((1 << WEIGHT_BITS) - 1);
-  localparam budget_t BUDGET_MASK = budget_t'((1 << BUDGET_BITS) - 1);
-
-  budget_t budget_in;
-  power_t quantum_in;
-  power_t [FV_CORES-1:0] core_min_in;
-  weight_t [FV_CORES-1:0] core_weight_in;
-  vf_entry_t [NUM_LEVELS-1:0] vf_in;
 
   logic first_r;
   logic checked_r;
@@ -47,20 +35,6 @@ module fv_alloc
   logic scaled;
   logic [ALLOC_CYCLES_W-1:0] cycles;
 
-  // Narrow the settings where the job asks for it
-  always_comb begin
-    budget_in  = i_budget & BUDGET_MASK;
-    quantum_in = i_quantum & POWER_MASK;
-    vf_in      = i_vf;
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      vf_in[level].power = i_vf[level].power & POWER_MASK;
-    end
-    for (int core = 0; core < FV_CORES; core++) begin
-      core_min_in[core]    = i_core_min[core] & POWER_MASK;
-      core_weight_in[core] = i_core_weight[core] & WEIGHT_MASK;
-    end
-  end
-
   wk_alloc #(
       .NUM_CORES(FV_CORES)
   ) u_alloc (
@@ -68,11 +42,11 @@ module fv_alloc
       .i_rst_n         (i_rst_n),
       .i_sample        (i_start),
       .i_start         (i_start),
-      .i_budget        (budget_in),
-      .i_quantum       (quantum_in),
-      .i_core_min      (core_min_in),
-      .i_core_weight   (core_weight_in),
-      .i_vf            (vf_in),
+      .i_budget        (i_budget),
+      .i_quantum       (i_quantum),
+      .i_core_min      (i_core_min),
+      .i_core_weight   (i_core_weight),
+      .i_vf            (i_vf),
       .i_core_req_level(i_core_req_level),
       .i_core_boost_req(i_core_boost_req),
       .o_core_grant    (core_grant),
@@ -91,7 +65,8 @@ module fv_alloc
   initial first_r = 1'b1;
   initial checked_r = 1'b0;
 
-  always_ff @(posedge i_clk) begin
+  // Plain always, because the initial values above also drive these flops
+  always @(posedge i_clk) begin
     first_r <= 1'b0;
     if (!i_rst_n) begin
       checked_r <= 1'b1;
@@ -108,6 +83,10 @@ module fv_alloc
 
   assume property (@(posedge i_clk) !first_r || !i_rst_n);
   assume property (@(posedge i_clk) !i_start || !busy);
+
+  // Start each pass as soon as the last one ends, where the job asks for it.
+  // The allocator holds still while idle, so this loses no pass contents.
+  assume property (@(posedge i_clk) !EAGER_START || !i_rst_n || (i_start == !busy));
 
   assert property (@(posedge i_clk) !checked_r || !i_rst_n || (grant_total <= TOTAL_W'(budget)));
 
