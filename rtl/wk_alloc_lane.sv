@@ -46,7 +46,7 @@ module wk_alloc_lane
   power_t                            share_clip;
   logic    [              POWER_W:0] boosted;
 
-  // Minimum in force and the excess above it
+  // Split the demand into the minimum in force and the excess
   assign spare = {1'b0, i_demand} - {1'b0, min_r};
 
   always_ff @(posedge i_clk) begin
@@ -105,7 +105,8 @@ module wk_alloc_lane
     end
   end
 
-  // Round the grant down, then add the boost quantum
+  // Round the grant down, then add the boost quantum. The grant keeps the
+  // carry of the boost, so the domain sums and the total see the full value.
   assign share = acc_r[ACC_W-1:LAMBDA_FRAC_W];
   assign share_clip = (share < (ACC_W - LAMBDA_FRAC_W)'(excess_r)) ? share[POWER_W-1:0] : excess_r;
   assign boosted = grant_r + {1'b0, i_quantum};
