@@ -590,6 +590,14 @@ class Bench {
   // Schedule the answer to the next command of a port after a long delay
   void make_next_late(int p, int d, uint64_t extra) { late_next_[p][d] = extra; }
 
+  // Answer the next command of a port with the unchanged code in force
+  void make_next_wrong(int p, int d) { wrong_next_[p][d] = true; }
+
+  void cancel_answer_plans() {
+    late_next_ = {};
+    wrong_next_ = {};
+  }
+
  private:
   struct Decision {
     uint64_t cycle = 0;
@@ -984,6 +992,12 @@ class Bench {
           job.error = pct(profile_.error_pct);
           job.drop = !job.error && pct(profile_.drop_pct);
           job.wrong = !job.error && !job.drop && pct(profile_.wrong_pct);
+          if (wrong_next_[p][d]) {
+            job.error = false;
+            job.drop = false;
+            job.wrong = true;
+            wrong_next_[p][d] = false;
+          }
           job.wrong = job.wrong && r.phys != job.code;
           job.apply = !job.wrong && (!job.error || pct(50));
           r.queue.push_back(job);
@@ -1017,6 +1031,7 @@ class Bench {
   Cover cover_;
   std::array<std::array<Responder, kDomains>, kPorts> resp_{};
   std::array<std::array<uint64_t, kDomains>, kPorts> late_next_{};
+  std::array<std::array<bool, kDomains>, kPorts> wrong_next_{};
   std::vector<std::deque<Decision>> history_ = std::vector<std::deque<Decision>>(kDomains);
   std::vector<Streak> streak_ = std::vector<Streak>(kDomains);
   std::array<bool, kDomains> skip_known_{};
@@ -1169,6 +1184,8 @@ int main(int argc, char** argv) {
     p.retarget_pct = 0;
     p.response_timeout = 10;
     p.accept_timeout = 0;
+    in.response_timeout = p.response_timeout;
+    in.accept_timeout = p.accept_timeout;
     in.pending = false;
     const int d = 0;
     in.target.fill(0);
@@ -1188,12 +1205,25 @@ int main(int argc, char** argv) {
       bench.run_cycle();
       if (armed && bench.model().domain[d].fault) break;
     }
-    // Clear the fault; resync sends level 0 while the old answer is in flight
+    // Clear the fault; resync sends level 0 while the old answer is in flight,
+    // with a timeout long enough for the level 0 command to outlive it
+    in.response_timeout = 100;
     for (int i = 0; i < 3; ++i) bench.run_cycle();
     bench.profile().clear_pct = 100;
     bench.run_cycle();
     bench.profile().clear_pct = 0;
     for (int i = 0; i < 200; ++i) bench.run_cycle();
+    if (!bench.cover().hits.at("late answer discarded during resync"))
+      bench.fail("the late answer case did not arise: no late answer met the level 0 command");
+
+    // A wrong code leaves the command awaiting until its response timeout
+    bench.make_next_wrong(kCg, d);
+    bench.make_next_wrong(kVr, d);
+    in.target[d] = 2;
+    for (int i = 0; i < 60; ++i) bench.run_cycle();
+    bench.cancel_answer_plans();
+    bench.profile().clear_pct = 100;
+    for (int i = 0; i < 100; ++i) bench.run_cycle();
     bench.profile().clear_pct = 3;
     std::printf("  failures so far %d\n", bench.failures());
   }
