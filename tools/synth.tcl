@@ -43,5 +43,5 @@ write_netlist $out/wk_pcu.v
 # Reports
 report_cell_usage
 report_design_area
-puts "summary: worst setup slack [format %.1f [worst_slack -max]] ps, netlist without wires"
+puts "summary: worst setup slack [format %.1f [worst_slack -max]] ps"
 report_checks -path_count 3
