@@ -13,6 +13,8 @@ BUILD_JOBS ?= $(JOBS)
 VERILATOR ?= verilator
 SLANG ?= slang
 SBY ?= sby
+STA ?= sta
+FLOW_HOME ?= /opt/orfs/flow
 PYTHON ?= python3
 
 # Caches shared by every build and mutant copy: the compiler cache for the
@@ -154,6 +156,13 @@ synth: $(BUILD)/elab/design.f
 	@$(SYNTHESIS) $(SYNTH_SCRIPT) $< $(ROOT)/syn/wk_pcu.sdc $(BUILD)/synth $(JOBS) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -30 $(BUILD)/synth/synth.log; echo "synth: FAILED"; exit 1; }
 	@cat $(BUILD)/synth/synth.log | $(SYNTH_SUMMARY) > $(BUILD)/synth/summary.txt
+	@echo "synth: open timer on the netlist, slow and fast corners"
+	@for corner in SS FF; do \
+	  NETLIST=$(BUILD)/synth/wk_pcu.v SDC=$(ROOT)/syn/wk_pcu.sdc CORNER=$$corner \
+	  LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM $(STA) -no_init -exit syn/sta.tcl \
+	    > $(BUILD)/synth/sta_$$corner.log 2>&1 || { tail $(BUILD)/synth/sta_$$corner.log; exit 1; }; \
+	  grep -E "^summary|^worst slack" $(BUILD)/synth/sta_$$corner.log >> $(BUILD)/synth/summary.txt; \
+	done
 	@cat $(BUILD)/synth/summary.txt
 
 # Deliberate test bugs from the mutant table, each in a copy of the tree

@@ -1,0 +1,18 @@
+# Static timing of the synthesized netlist
+# Environment: NETLIST, SDC, LIB_DIR, CORNER (SS or FF)
+
+# Read the slow or fast RVT libraries
+set corner $env(CORNER)
+foreach name {AO_RVT_@_nldm_211120.lib.gz INVBUF_RVT_@_nldm_220122.lib.gz OA_RVT_@_nldm_211120.lib.gz
+              SEQ_RVT_@_nldm_220123.lib SIMPLE_RVT_@_nldm_211120.lib.gz} {
+  read_liberty $env(LIB_DIR)/asap7sc7p5t_[string map [list @ $corner] $name]
+}
+
+# Time the netlist
+read_verilog $env(NETLIST)
+link_design wk_pcu
+read_sdc $env(SDC)
+puts "summary: $corner corner, ideal clock, no parasitics, slack in ps"
+report_worst_slack -max
+report_worst_slack -min
+report_checks -path_delay max -format end -group_path_count 3
