@@ -393,7 +393,10 @@ number of passes completed since reset, and going upwards with wrap-around.
 A visited core with its boost request set is admitted when the running sum of
 grants plus ``BOOST_QUANTUM`` is at most ``BG``. An admitted core's grant and
 the running sum both increase by ``BOOST_QUANTUM``, and its
-``o_core_boost_ack`` is high for the next period.
+``o_core_boost_ack`` is high for the next period. A grant that a boost
+would take above 65,535 reads 65,535 at ``o_core_grant`` and in
+``CORE_GRANT``, while the running sum, ``GRANT_SUM`` and the domain sums keep
+the full value.
 
 Targets
 ~~~~~~~
