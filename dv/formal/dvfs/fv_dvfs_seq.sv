@@ -129,11 +129,16 @@ module fv_dvfs_seq
   assign vr_rsp_vid   = plant_vid_nxt;
   assign cg_rsp_ratio = plant_ratio_nxt;
 
+  // Reset the responders with the unit, as the integration rule asks, while the plant
+  // keeps the voltage and frequency in force
   always_ff @(posedge i_clk) begin
     first_r <= 1'b0;
     if (first_r) begin
       plant_vid_r <= i_start_vid;
       plant_ratio_r <= i_start_ratio;
+      vr_count_r <= 2'd0;
+      cg_count_r <= 2'd0;
+    end else if (!i_rst_n) begin
       vr_count_r <= 2'd0;
       cg_count_r <= 2'd0;
     end else begin
