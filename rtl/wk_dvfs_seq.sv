@@ -364,19 +364,6 @@ module wk_dvfs_seq
 
 `ifndef SYNTHESIS
 
-  // Ratio r is supported by VID v under the active table
-  function automatic logic supports(input vf_entry_t [NUM_LEVELS-1:0] table_in, input vid_t vid,
-                                    input ratio_t ratio);
-    logic found;
-    found = (ratio <= table_in[0].ratio);
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      if ((table_in[level].vid <= vid) && (table_in[level].ratio >= ratio)) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   logic vr_stalled;
   logic cg_stalled;
   logic [2:0] outstanding;
@@ -396,17 +383,17 @@ module wk_dvfs_seq
   assign vr_stalled = i_rst_n && o_vr_cmd_valid && !i_vr_cmd_ready;
   assign cg_stalled = i_rst_n && o_cg_cmd_valid && !i_cg_cmd_ready;
   assign outstanding = 3'(vr_valid_r) + 3'(vr_wait_r) + 3'(cg_valid_r) + 3'(cg_wait_r);
-  assign ratio_fits_vid = supports(i_vf, vid_r, issue_ratio);
-  assign vid_fits_ratio = supports(i_vf, issue_vid, ratio_r);
+  assign ratio_fits_vid = vf_supports(i_vf, vid_r, issue_ratio);
+  assign vid_fits_ratio = vf_supports(i_vf, issue_vid, ratio_r);
   assign cg_issue_safe = v_known_r ? ratio_fits_vid : (issue_ratio <= base_ratio);
   assign vr_lower_safe = f_known_r && (!v_known_r || (issue_vid >= vid_r) || vid_fits_ratio);
-  assign codes_fit = supports(i_vf, vid_r, ratio_r);
+  assign codes_fit = vf_supports(i_vf, vid_r, ratio_r);
   assign codes_safe = !f_known_r || (v_known_r ? codes_fit : (ratio_r <= base_ratio));
   assign cg_live = cg_wait_r || (cg_valid_r && !offer_failed_r);
   assign vr_live = vr_wait_r || (vr_valid_r && !offer_failed_r);
-  assign cg_code_fits = supports(i_vf, vid_r, cg_ratio_r);
+  assign cg_code_fits = vf_supports(i_vf, vid_r, cg_ratio_r);
   assign cg_command_safe = v_known_r ? cg_code_fits : (cg_ratio_r <= base_ratio);
-  assign vr_command_safe = f_known_r && supports(i_vf, vr_vid_r, ratio_r);
+  assign vr_command_safe = f_known_r && vf_supports(i_vf, vr_vid_r, ratio_r);
 
   // Valid and code hold until the transfer
   // verilog_format: off

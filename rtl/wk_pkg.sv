@@ -220,4 +220,17 @@ package wk_pkg;
     return count;
   endfunction
 
+  // A VID supports a ratio when some level at or below it reaches the ratio
+  function automatic logic vf_supports(input vf_entry_t [NUM_LEVELS-1:0] table_in, input vid_t vid,
+                                       input ratio_t ratio);
+    logic found;
+    found = (ratio <= table_in[0].ratio);
+    for (int level = 0; level < NUM_LEVELS; level++) begin
+      if ((table_in[level].vid <= vid) && (table_in[level].ratio >= ratio)) begin
+        found = 1'b1;
+      end
+    end
+    return found;
+  endfunction
+
 endpackage

@@ -92,19 +92,6 @@ module fv_dvfs_seq
       .o_cg_stray    (cg_stray)
   );
 
-  // Ratio r is supported by VID v under the table
-  function automatic logic supports(input vf_entry_t [NUM_LEVELS-1:0] table_in, input vid_t vid,
-                                    input ratio_t ratio);
-    logic found;
-    found = (ratio <= table_in[0].ratio);
-    for (int level = 0; level < NUM_LEVELS; level++) begin
-      if ((table_in[level].vid <= vid) && (table_in[level].ratio >= ratio)) begin
-        found = 1'b1;
-      end
-    end
-    return found;
-  endfunction
-
   // Decode the responders
   assign vr_transfer = i_rst_n && vr_cmd_valid && i_vr_cmd_ready;
   assign cg_transfer = i_rst_n && cg_cmd_valid && i_cg_cmd_ready;
@@ -176,12 +163,12 @@ module fv_dvfs_seq
     end
   end
 
-  assign plant_safe = supports(i_vf, plant_vid_r, plant_ratio_r);
+  assign plant_safe = vf_supports(i_vf, plant_vid_r, plant_ratio_r);
   assign table_free = i_vf_pending && !busy && !status.v_known && !status.f_known;
 
   // Start in reset from a supported operating point of a fixed, ordered table
   assume property (@(posedge i_clk) !first_r || !i_rst_n);
-  assume property (@(posedge i_clk) !first_r || supports(i_vf, i_start_vid, i_start_ratio));
+  assume property (@(posedge i_clk) !first_r || vf_supports(i_vf, i_start_vid, i_start_ratio));
   assume property (@(posedge i_clk) !first_r || (i_start_vid >= i_vf[0].vid));
   assume property (@(posedge i_clk) table_ordered);
 
