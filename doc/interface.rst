@@ -578,8 +578,8 @@ Access types
      - Sticky status. Set by hardware, cleared by writing 1. A hardware set in
        the same cycle as a clear wins.
    * - CNT
-     - Saturating counter. Any write sets it to the count of events in that
-       same cycle (0 or 1).
+     - Saturating counter. Any write sets it to the number of events in that
+       same cycle.
    * - CMD
      - Writing 1 requests the action and the bit reads 1 until it is done.
        Writing 0 has no effect.
@@ -650,7 +650,7 @@ Requests that meet
    * - ``DVFS_FAULT`` cleared in the cycle the domain faults again
      - The fault stays and no resynchronization starts.
    * - CNT written in the cycle of an event
-     - The counter reads 1.
+     - The counter reads the number of events of that cycle.
    * - Response on both ports of a domain in one cycle
      - Each is taken by its own rule. At most one can complete a command.
 
@@ -885,7 +885,7 @@ DVFS region, 0x9000
      - ``DOMAIN_STATE``
      - RO
      - [7:0] VID; [13:8] ratio; [16] VID known; [17] ratio known; [18] fault;
-       [21:19] cause; [22] command outstanding; [26:24] target level
+       [21:19] cause, 0 while not in fault; [22] command outstanding; [26:24] target level
    * - 0x100 + 8 l
      - ``VF_LEVEL``
      - VF
