@@ -1,0 +1,167 @@
+Design review
+=============
+
+The architecture was reviewed before design work began, by reviewers who had
+only the requirements and the plan. Each finding below is a case that failed
+on the plan as first written. The plan and the specification were changed for
+every one of them, and the last column names the test or run that covers the
+case in this repository.
+
+A second set of cases came from a later reading of the plan and the
+requirements. They are listed after the first table with the same columns.
+
+Findings on the plan
+--------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - After a sequencer fault, or a block reset while the plant stays at the
+       top level, the sequencer's idea of voltage and frequency is not the
+       plant's, and a voltage command can lower the rail under a fast clock.
+     - high
+     - Sequencers start disabled. On enable and on fault clear both codes are
+       unknown and a frequency command to level 0 comes first. A failed
+       frequency command counts as the higher frequency. Stray responses are
+       discarded and counted.
+     - ``dvfs_reset_midramp``, ``dvfs_errors``, ``dvfs_stray`` (top level),
+       the ``dvfs`` unit testbench, and the every-cycle frequency-voltage
+       check in the harness.
+   * - DR-2
+     - Rewriting the VID of the running level leaves the domain at the old
+       voltage, and a table-driven droop reference jumps, so every sample
+       trips and the domain stalls for good.
+     - high
+     - Sequencers keep acknowledged codes, not levels. The droop reference is
+       a stored nominal VID. The VF table is writable only while the
+       sequencers are disabled.
+     - ``vf_table_protect``
+   * - DR-3
+     - The last block before a settings change was converted with the new
+       coefficient and block length.
+     - high
+     - Block-end snapshots carry their own settings and a tag.
+     - Not built in this release. The rule is in the plan, and the test
+       (bin reprogrammed mid-block, block length changed from 4,096 to 64,
+       sweep with dwell 1) is in the test plan.
+   * - DR-4
+     - Snapshot slots were reused while unread log entries still named them.
+     - medium
+     - Slots are taken in FIFO order and freed only on release, with a
+       no-snapshot flag and a counter when none is free.
+     - Not built in this release. The test that fills every slot is in the
+       test plan.
+   * - DR-5
+     - At ``NUM_CORES = 4`` the empty domains ramped to the top level with no
+       budget.
+     - high
+     - An empty domain is parked at level 0, left out of allocation, and its
+       sequencer never issues a command.
+     - ``cores4_empty_domains`` on the ``cores4`` build, and the ``alloc`` and
+       ``dvfs`` unit testbenches at ``NUM_CORES = 4``.
+   * - DR-6
+     - With one idle core in a domain, grants priced each core at its own
+       level and the domain could not reach its requested level.
+     - high
+     - A domain's requested level is the highest of its cores, and every core
+       of the domain demands that level's power.
+     - ``alloc_idle_core`` and the ``alloc`` unit testbench.
+   * - DR-7
+     - A water fill with one multiplier took about 1,660 cycles at 64 cores.
+     - medium
+     - Bit-serial search on one pipelined adder tree, about 170 cycles at any
+       core count.
+     - The ``alloc`` unit testbench logs the pass length: 261 cycles at
+       ``NUM_CORES = 64``, 229 at 32 and 147 at 4, inside the period sequence
+       but above the estimate of 170.
+   * - DR-8
+     - Droop stage 2 chained subtract, multiply, round and saturate, about
+       2.6 to 3.0 ns.
+     - high
+     - Stage 2 is one multiply with the offset and rounding folded into a
+       constant. Rounding and saturation for the spectrum path happen a cycle
+       later.
+     - The five-cycle bound is checked on every crossing by the reference
+       model in every droop scenario, measured by ``droop_bound`` and proved by
+       the ``droop`` formal job. ``make synth`` still shows stage 2 at
+       -214.9 ps in the synthesis tool's timer (+260.6 ps in OpenSTA), which is
+       a known issue.
+   * - DR-9
+     - The token-bucket loop chained add, compare, subtract and sign test.
+     - high
+     - Precomputed differences, one add and two muxes in the loop.
+     - Not built in this release.
+   * - DR-10
+     - A fixed compensator left at least 0.25 dB at 0.375 of the output rate.
+     - high
+     - End-to-end reference on the input codes, FIR coefficients per ratio.
+     - Not built in this release. The accuracy test is in the test plan.
+
+Later cases
+-----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R2-1
+     - A late answer to a timed-out frequency raise completed the level-0
+       command of the resynchronization, and the next voltage command lowered
+       the rail under the fast clock.
+     - high
+     - Responses carry the code in force and are answered in order. Only a
+       response with the commanded code completes a command. Any other is
+       discarded and counted.
+     - ``dvfs_errors`` (top level), and the late-answer, two-late-answer and
+       fifteen-owed cases of the ``dvfs`` unit testbench. While this was
+       tested, a second form of the case was found: two late answers queued at
+       the responder let the first complete a newer command with the same
+       code. Each port now counts the answers it is owed, and only the answer
+       to the newest command can complete it.
+   * - R2-2
+     - A loop-group commit replaced the VF table while the sequencers ran.
+     - high
+     - The VF table has its own commit, accepted only while the sequencers
+       are disabled. A sequencer does not start while that commit is pending.
+     - ``vf_table_protect`` and ``vf_commit_then_enable``.
+   * - R2-3
+     - An escalated level was released while the droop persisted, so the
+       domain oscillated between levels 2 and 3.
+     - medium
+     - An escalated level is held while the inputs stay at or above the
+       escalation base.
+     - ``droop_escalation``.
+   * - R2-4
+     - The decimator folded a tone above the output band onto a bin and
+       flagged a false resonance.
+     - high
+     - The CIC decimates by R/2 and the FIR runs at twice the output rate,
+       rejecting everything above 0.6 of the output rate. Ratios are even.
+     - Not built in this release. The rule is in the specification and the
+       test is in the test plan.
+   * - R2-5
+     - Rounding inside the water-fill search let a core exceed its fluid share
+       (99 granted against 76.3).
+     - high
+     - The search keeps fraction bits and only the final grants are rounded
+       down.
+     - The worked case in the ``alloc`` unit testbench, and ``alloc_random``.
+   * - R2-6
+     - Popping a log entry freed its snapshot slot before software could read
+       it.
+     - medium
+     - A slot stays reserved until software releases it.
+     - Not built in this release. The rule is in the specification and the
+       test is in the test plan.
