@@ -8,53 +8,10 @@
 
 #include "Vwk_pcu.h"
 #include "ports.h"
+#include "vbits.h"
 #include "verilated.h"
 
 namespace wk {
-
-namespace bits {
-
-inline uint64_t mask(int width) {
-  return width >= 64 ? ~0ull : ((1ull << width) - 1);
-}
-
-template <typename T>
-inline uint64_t get(const T& port, int lsb, int width) {
-  return (static_cast<uint64_t>(port) >> lsb) & mask(width);
-}
-
-template <std::size_t N>
-inline uint64_t get(const VlWide<N>& port, int lsb, int width) {
-  uint64_t value = 0;
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    if ((port[index / 32] >> (index % 32)) & 1u) value |= 1ull << bit;
-  }
-  return value;
-}
-
-template <typename T>
-inline void put(T& port, int lsb, int width, uint64_t value) {
-  const uint64_t field = mask(width) << lsb;
-  uint64_t word = static_cast<uint64_t>(port);
-  word = (word & ~field) | ((value << lsb) & field);
-  port = static_cast<T>(word);
-}
-
-template <std::size_t N>
-inline void put(VlWide<N>& port, int lsb, int width, uint64_t value) {
-  for (int bit = 0; bit < width; ++bit) {
-    const int index = lsb + bit;
-    const uint32_t one = 1u << (index % 32);
-    if ((value >> bit) & 1u) {
-      port[index / 32] |= one;
-    } else {
-      port[index / 32] &= ~one;
-    }
-  }
-}
-
-}  // namespace bits
 
 // Drives a PortSample's inputs into the model and reads its outputs back
 class Dut {
@@ -82,24 +39,24 @@ class Dut {
     Vwk_pcu& t = *top_;
     t.i_rst_n = s.rst_n;
     for (int i = 0; i < kNumSites; ++i) {
-      bits::put(t.i_sense_code, 10 * i, 10, s.sense_code[i]);
-      bits::put(t.i_sense_valid, i, 1, s.sense_valid[i]);
+      wk_tb::put_bits(t.i_sense_code, 10 * i, 10, s.sense_code[i]);
+      wk_tb::put_bits(t.i_sense_valid, i, 1, s.sense_valid[i]);
     }
     for (int i = 0; i < kNumCores; ++i) {
-      bits::put(t.i_core_events, 8 * i, 8, s.core_events[i]);
-      bits::put(t.i_core_req_level, 3 * i, 3, s.core_req_level[i]);
-      bits::put(t.i_core_boost_req, i, 1, s.core_boost_req[i]);
+      wk_tb::put_bits(t.i_core_events, 8 * i, 8, s.core_events[i]);
+      wk_tb::put_bits(t.i_core_req_level, 3 * i, 3, s.core_req_level[i]);
+      wk_tb::put_bits(t.i_core_boost_req, i, 1, s.core_boost_req[i]);
     }
     for (int d = 0; d < kNumDomains; ++d) {
-      bits::put(t.i_domain_temp, 10 * d, 10, s.domain_temp[d]);
-      bits::put(t.i_vr_cmd_ready, d, 1, s.vr_cmd_ready[d]);
-      bits::put(t.i_vr_rsp_valid, d, 1, s.vr_rsp_valid[d]);
-      bits::put(t.i_vr_rsp_vid, 8 * d, 8, s.vr_rsp_vid[d]);
-      bits::put(t.i_vr_rsp_error, d, 1, s.vr_rsp_error[d]);
-      bits::put(t.i_cg_cmd_ready, d, 1, s.cg_cmd_ready[d]);
-      bits::put(t.i_cg_rsp_valid, d, 1, s.cg_rsp_valid[d]);
-      bits::put(t.i_cg_rsp_ratio, 6 * d, 6, s.cg_rsp_ratio[d]);
-      bits::put(t.i_cg_rsp_error, d, 1, s.cg_rsp_error[d]);
+      wk_tb::put_bits(t.i_domain_temp, 10 * d, 10, s.domain_temp[d]);
+      wk_tb::put_bits(t.i_vr_cmd_ready, d, 1, s.vr_cmd_ready[d]);
+      wk_tb::put_bits(t.i_vr_rsp_valid, d, 1, s.vr_rsp_valid[d]);
+      wk_tb::put_bits(t.i_vr_rsp_vid, 8 * d, 8, s.vr_rsp_vid[d]);
+      wk_tb::put_bits(t.i_vr_rsp_error, d, 1, s.vr_rsp_error[d]);
+      wk_tb::put_bits(t.i_cg_cmd_ready, d, 1, s.cg_cmd_ready[d]);
+      wk_tb::put_bits(t.i_cg_rsp_valid, d, 1, s.cg_rsp_valid[d]);
+      wk_tb::put_bits(t.i_cg_rsp_ratio, 6 * d, 6, s.cg_rsp_ratio[d]);
+      wk_tb::put_bits(t.i_cg_rsp_error, d, 1, s.cg_rsp_error[d]);
     }
     t.i_therm_trip = s.therm_trip;
     t.i_psel = s.psel;
@@ -114,16 +71,16 @@ class Dut {
   void read(PortSample& s) const {
     const Vwk_pcu& t = *top_;
     for (int i = 0; i < kNumCores; ++i) {
-      s.core_boost_ack[i] = bits::get(t.o_core_boost_ack, i, 1);
-      s.core_throttle[i] = static_cast<uint8_t>(bits::get(t.o_core_throttle, 2 * i, 2));
-      s.core_grant[i] = static_cast<uint16_t>(bits::get(t.o_core_grant, 16 * i, 16));
+      s.core_boost_ack[i] = wk_tb::get_bits(t.o_core_boost_ack, i, 1);
+      s.core_throttle[i] = static_cast<uint8_t>(wk_tb::get_bits(t.o_core_throttle, 2 * i, 2));
+      s.core_grant[i] = static_cast<uint16_t>(wk_tb::get_bits(t.o_core_grant, 16 * i, 16));
     }
     for (int d = 0; d < kNumDomains; ++d) {
-      s.clk_stretch[d] = bits::get(t.o_clk_stretch, d, 1);
-      s.vr_cmd_valid[d] = bits::get(t.o_vr_cmd_valid, d, 1);
-      s.vr_cmd_vid[d] = static_cast<uint8_t>(bits::get(t.o_vr_cmd_vid, 8 * d, 8));
-      s.cg_cmd_valid[d] = bits::get(t.o_cg_cmd_valid, d, 1);
-      s.cg_cmd_ratio[d] = static_cast<uint8_t>(bits::get(t.o_cg_cmd_ratio, 6 * d, 6));
+      s.clk_stretch[d] = wk_tb::get_bits(t.o_clk_stretch, d, 1);
+      s.vr_cmd_valid[d] = wk_tb::get_bits(t.o_vr_cmd_valid, d, 1);
+      s.vr_cmd_vid[d] = static_cast<uint8_t>(wk_tb::get_bits(t.o_vr_cmd_vid, 8 * d, 8));
+      s.cg_cmd_valid[d] = wk_tb::get_bits(t.o_cg_cmd_valid, d, 1);
+      s.cg_cmd_ratio[d] = static_cast<uint8_t>(wk_tb::get_bits(t.o_cg_cmd_ratio, 6 * d, 6));
     }
     s.prdata = t.o_prdata;
     s.pready = t.o_pready;

@@ -194,16 +194,7 @@ class Bench {
     dut_->i_sample = 1;
     dut_->i_start = 1;
 
-    wk::AllocInput in;
-    in.budget = s.budget;
-    in.quantum = s.quantum;
-    in.min = s.min;
-    in.weight = s.weight;
-    in.power = s.power;
-    in.req_level = s.req_level;
-    in.boost_req = s.boost_req;
-    in.pass_index = pass_index_;
-    in.num_cores = kCores;
+    const wk::AllocInput in = reference_input(s);
     const wk::AllocResult expect = wk::alloc_ref(in);
     const std::string self = wk::alloc_ref_check(in, expect);
     if (!self.empty()) fail(std::string("reference self-check, ") + name + ": " + self);
@@ -315,21 +306,27 @@ class Bench {
 
   void set_verbose(bool v) { verbose_ = v; }
 
+  // Reference inputs of one stimulus for the next pass
+  wk::AllocInput reference_input(const Stimulus& s) const {
+    wk::AllocInput in;
+    in.budget = s.budget;
+    in.quantum = s.quantum;
+    in.min = s.min;
+    in.weight = s.weight;
+    in.power = s.power;
+    in.req_level = s.req_level;
+    in.boost_req = s.boost_req;
+    in.pass_index = pass_index_;
+    in.num_cores = kCores;
+    return in;
+  }
+
   // A boosted grant above 16 bits is outside the specification, so lower the
   // quantum until no admitted core would pass 65,535
   Stimulus fit_quantum(const Stimulus& given) const {
     Stimulus s = given;
     for (;;) {
-      wk::AllocInput in;
-      in.budget = s.budget;
-      in.quantum = s.quantum;
-      in.min = s.min;
-      in.weight = s.weight;
-      in.power = s.power;
-      in.req_level = s.req_level;
-      in.boost_req = s.boost_req;
-      in.pass_index = pass_index_;
-      in.num_cores = kCores;
+      const wk::AllocInput in = reference_input(s);
       const wk::AllocResult r = wk::alloc_ref(in);
       uint32_t sum = 0;
       for (uint16_t g : r.grant) sum += g;
