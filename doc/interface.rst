@@ -14,9 +14,6 @@ complete enough to write a reference model from. Names in ``code`` are port,
 register or field names. Numbers are decimal unless written in hexadecimal
 with an ``0x`` prefix.
 
-The spectrum path, resonance detection, damping, telemetry, capping and the
-event log are not built in this release. Their register regions are reserved
-and their ports are present with the behaviour given in `Parts not yet built`_.
 
 Parameters
 ----------
@@ -347,6 +344,102 @@ core's damping pulse (level 1). Damping is not built, so the pulse is always
 0. ``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
 are registered and change together.
 
+Spectrum path
+-------------
+
+Every site passes its calibrated samples through a decimator and a bank of
+``NUM_BINS`` Goertzel bins. All sites share one decimation phase and one block
+sequencer, so every site delivers its decimated sample in the same cycle and
+every block starts and ends in the same cycle at every site.
+
+Spectrum input
+~~~~~~~~~~~~~~
+
+The input of a site in a cycle is its calibrated sample ``C`` saturated to 0
+to 4,095, formed one edge after the droop comparators see it. In a cycle with
+the valid bit low the last valid calibrated sample is repeated.
+
+Decimated samples
+~~~~~~~~~~~~~~~~~
+
+The ratio ``R`` is even, from 4 to 64, so the output rate is 400 MHz / ``R``
+(100 MS/s down to 6.25 MS/s). Every site delivers one decimated sample ``x``
+(18 bits, signed) every ``R`` cycles. The gain from the calibrated input to
+``x`` is 32 over the passband, 0.01 to 0.40 of the output rate, with an error
+of at most 0.1 dB at every ``R``. Components from 0.6 of the output rate up to
+200 MHz are attenuated by at least 40 dB relative to the passband, so they do
+not fold onto a bin. The supply level (DC) is removed. ``x`` saturates at its
+limits.
+
+Blocks
+~~~~~~
+
+A block is ``N = 2**BLOCK_LOG`` consecutive decimated samples, ``BLOCK_LOG``
+from 6 to 12 (64 to 4,096 samples). Blocks follow one another without gaps.
+The block boundary is the edge that takes the ``N``-th sample of a block. With
+the window on, sample ``n`` of a block is multiplied by the Hann window value
+``sin(pi * n / N)**2`` before it reaches the bins. The wideband energy never
+uses the window.
+
+A block is valid unless it is the first block after reset, the first block
+after an apply that changed ``R``, or a block during which its site was in
+sensor fault for at least one sample.
+
+Bin power
+~~~~~~~~~
+
+A bin has a 24-bit frequency word ``W`` and tunes to ``W / 2**24`` of the
+output rate. For the samples ``x[n]`` of a block, windowed when the window is
+on, the bin's power is
+
+``P = |sum over n of x[n] * exp(-j * 2 * pi * W * n / 2**24)|**2``
+
+and its result is the power word ``round(256 * log2(P / N**2)) + K``, where
+``K`` is 512 with the window on and 0 without, which compensates the window's
+coherent gain of one half. The wideband power of a site is ``E = sum of
+x[n]**2`` over the block and its word is ``round(256 * log2(E / N))``. Power
+words are signed 16-bit values with 8 fraction bits of ``log2``, so one LSB is
+0.0118 dB, and a power of 0 reads as -32,768. A tone of amplitude ``A`` in
+``x`` gives a bin word of about ``256 * log2(A**2 / 4)`` and a wideband word
+of about ``256 * log2(A**2 / 2)``.
+
+The accuracy target is set against an FFT of the input codes rather than of
+``x``. For a block whose input, in calibrated units, is ``c[m]`` over the
+``N * R`` cycles of the block, the reference power is
+
+``P_ref = |(32 / R) * sum over m of c[m] * h(m) * exp(-j * 2 * pi * W * m / (R * 2**24))|**2``
+
+with ``h(m)`` the window value of the decimated sample that cycle ``m``
+belongs to (1 without the window), computed in double precision, and the bin
+word must be within 0.25 dB (21 LSB) of ``256 * log2(P_ref / N**2) + K`` for a
+tone in the passband at least 20 dB above the floor. The decimator's delay
+shifts the phase of a steady tone and not its power.
+
+Results
+~~~~~~~
+
+At each block boundary every bin's last two states are kept with the
+settings the block ran with, and its result is ready within 256 cycles of the
+boundary. A result carries the power word, the word ``W`` used, the settings
+tag of the block and an ``OK`` bit, which is set when the block was valid and
+the bin enabled. Disabled bins are still computed.
+
+Settings and apply
+~~~~~~~~~~~~~~~~~~
+
+The spectrum group (``SPEC_CTRL`` and every ``BIN_WORD``) is shadowed. Writing
+1 to ``COMMIT.SPECTRUM`` starts a coefficient pass over every bin and marks
+the group pending. The new settings take effect together at the first block
+boundary that is at least ``L_APPLY = NUM_SITES * NUM_BINS + 40`` cycles after
+the edge of the commit write. That boundary is the apply. The settings tag, 0
+after reset, increments by one at every apply, and every block from the apply
+on runs with the new settings and the new tag. The block that ends at the
+apply edge keeps its own settings and tag.
+
+While the group is pending, ``COMMIT.SPECTRUM`` reads 1 and a write to any
+spectrum-group register, or a second commit, completes with ``PSLVERR`` and
+changes nothing.
+
 Power allocation
 ----------------
 
@@ -657,9 +750,7 @@ Requests that meet
 Register map
 ~~~~~~~~~~~~
 
-Address bits [15:12] select a region. Region 0x3 (spectrum), 0x4 (detection),
-0x5 (damping), 0x6 (telemetry), 0x7 (capping) and 0xA (event log) are reserved,
-as are 0xB to 0xF.
+Address bits [15:12] select a region. Regions 0xB to 0xF are reserved.
 
 Global region, 0x0000
 ^^^^^^^^^^^^^^^^^^^^^
@@ -690,7 +781,7 @@ Global region, 0x0000
    * - 0x010
      - ``COMMIT``
      - CMD
-     - [0] reserved for the spectrum group, reads 0; [1] ``LOOP``
+     - [0] ``SPECTRUM``; [1] ``LOOP``
    * - 0x018
      - ``TIMESTAMP_LO``
      - RO
@@ -791,6 +882,53 @@ Droop region, 0x2000
      - ``DROOP_ESC_STATUS``
      - W1C
      - [7:0] 0
+
+Spectrum region, 0x3000
+^^^^^^^^^^^^^^^^^^^^^^^
+
+Type SS is shadowed in the spectrum group: a write goes to the shadow and a
+read returns it, and the active copy takes the shadow at the apply after
+``COMMIT.SPECTRUM``. Bin ``b`` of site ``s`` is entry ``i = 16 s + b``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``SPEC_CTRL``
+     - SS
+     - [3:0] ``BLOCK_LOG`` 10; [4] ``WINDOW`` 0; [14:8] ``DECIM`` 4. A
+       ``BLOCK_LOG`` outside 6 to 12 or a ``DECIM`` that is odd or outside 4
+       to 64 is an illegal encoding.
+   * - 0x004
+     - ``SPEC_STATUS``
+     - RO
+     - [0] group pending; [15:8] settings tag in force
+   * - 0x008
+     - ``SPEC_ACTIVE``
+     - RO
+     - the active ``SPEC_CTRL``
+   * - 0x00C
+     - ``BLOCK_COUNT``
+     - RO
+     - [31:0] blocks ended since reset, 0
+   * - 0x400 + 4 i
+     - ``BIN_WORD``
+     - SS
+     - [23:0] ``WORD`` 0; [31] ``ENABLE`` 0
+   * - 0x800 + 4 i
+     - ``BIN_POWER``
+     - RO
+     - [15:0] power word of the last result; [23:16] its tag; [24] ``OK``;
+       [25] a result has arrived since reset. 0 after reset.
+   * - 0xC00 + 4 s
+     - ``WIDE_POWER``
+     - RO
+     - [15:0] wideband power word of the last block; [23:16] its tag;
+       [24] block valid; [25] a result has arrived. 0 after reset.
 
 Allocation region, 0x8000
 ^^^^^^^^^^^^^^^^^^^^^^^^^
@@ -905,10 +1043,6 @@ Parts not yet built
 The following rules are settled for the units of later releases, and their
 tests are in the test plan.
 
-- The decimator supports even ratios from 4 to 64. Its CIC decimates by R/2,
-  and the compensating FIR runs at twice the output rate, rejects everything
-  above 0.6 of the output rate, and is followed by a decimation by two, so
-  tones above the output band do not fold into the passband.
 - Each event-log entry that names a spectrum snapshot slot keeps the slot
   reserved after the entry is popped, until software writes the slot number to
   a release register. A slot is reused only after its release.
@@ -957,6 +1091,39 @@ core, domain or level.
        ``i_fault_clear``, ``i_stray_clear``, the command and response ports
      - the command ports, ``o_nominal_vid``, ``o_status``, ``o_active``,
        ``o_fault_set``, ``o_stray_count``, ``o_stray_event``
+   * - ``wk_decim``
+     - ``i_sample``, ``i_ratio``, ``i_restart``
+     - ``o_strobe``, ``o_sample``
+   * - ``wk_goertzel``
+     - ``i_strobe``, ``i_sample``, ``i_site_fault``, ``i_cfg_shadow``,
+       ``i_word_shadow``, ``i_enable_shadow``, ``i_commit``,
+       ``i_sweep_load``, ``i_sweep_site``, ``i_sweep_bin``,
+       ``i_sweep_word``, ``i_sweep_active``
+     - ``o_pending``, ``o_tag``, ``o_cfg_active``, ``o_decim_ratio``,
+       ``o_decim_restart``, ``o_boundary``, ``o_block_count``,
+       ``o_res_valid``, ``o_res_bin``, ``o_res``, ``o_wide_valid``,
+       ``o_wide_power``, ``o_wide_ok``, ``o_wide_tag``
+   * - ``wk_resdet``
+     - ``i_res_valid``, ``i_res_bin``, ``i_res``, ``i_wide_valid``,
+       ``i_wide_power``, ``i_wide_ok``, ``i_wide_tag``, ``i_site_fault``,
+       ``i_boundary``, ``i_cfg``, ``i_sweep_cfg``, ``i_sweep_start``
+     - ``o_site_flag``, ``o_bin_flag``, ``o_avg``, ``o_set_event``,
+       ``o_clear_event``, ``o_sweep_load``, ``o_sweep_site``,
+       ``o_sweep_bin``, ``o_sweep_word``, ``o_sweep_active``,
+       ``o_sweep_done``, ``o_sweep_peak_word``, ``o_sweep_peak_power``
+   * - ``wk_telem``
+     - ``i_core_events``, ``i_domain_temp``, ``i_therm_trip``,
+       ``i_period_strobe``, ``i_domain_level``, ``i_vf``, ``i_cfg``
+     - ``o_core_current``, ``o_package_energy``, ``o_power_short``,
+       ``o_power_long``, ``o_current_avg``, ``o_done``, ``o_trip``,
+       ``o_domain_hot``, ``o_therm_event``
+   * - ``wk_damp``
+     - ``i_core_current``, ``i_site_flag``, ``i_site_mask``, ``i_cfg``
+     - ``o_damp_pulse``, ``o_tight``
+   * - ``wk_cap``
+     - ``i_start``, ``i_power_short``, ``i_power_long``, ``i_current_avg``,
+       ``i_trip``, ``i_ceiling``, ``i_cfg``
+     - ``o_budget``, ``o_done``, ``o_binding``, ``o_limit_event``
    * - ``wk_regs``
      - APB, ``i_period_strobe``, ``i_timestamp``, ``i_therm_trip``, status
        and event inputs of every unit
@@ -970,3 +1137,19 @@ cycle the results change. ``wk_regs`` applies the shadowed groups at the
 period strobe and holds the active copies on its outputs. ``o_fault_clear``
 and ``o_stray_clear`` are high in the access cycle in which the APB write
 completes, so the sequencer acts at the same edge as the write.
+
+The spectrum path runs from ``wk_sense`` through ``wk_decim`` and
+``wk_goertzel`` into ``wk_resdet``. ``wk_goertzel`` decides every apply and
+drives ``o_decim_restart`` with the new ratio at an apply that changes it.
+Its results leave one bin per cycle, the same bin index at every site, with
+``o_res_valid`` high, and the wideband word of each site follows with
+``o_wide_valid``. ``wk_cap`` drives ``i_budget`` of ``wk_alloc`` from
+registered values only, so a budget ceiling applied at a strobe edge is used
+by the pass that starts in the next cycle, as before.
+
+Each register region other than the global one is a block of its own below
+``wk_regs``. A region block sees the access offset, the write data and three
+strobes: the address is in its region, a write completes at this edge, and a
+read's first access cycle captures at this edge. It answers whether the
+offset is mapped and whether a write there is legal, and gives its registered
+read value in the second access cycle.

@@ -26,6 +26,58 @@ package wk_pkg;
   localparam int FAULT_CNT_W = 16;
   localparam int VID_TO_CAL_SHIFT = 4;
 
+  // Decimator
+  localparam int DECIM_W = 7;
+  localparam int DECIM_MIN = 4;
+  localparam int DECIM_MAX = 64;
+  localparam int CIC_W = 36;
+  localparam int SPEC_SAMPLE_W = 18;
+
+  // Goertzel bank
+  localparam int FREQ_WORD_W = 24;
+  localparam int COEF_W = 27;
+  localparam int COEF_FRAC = 24;
+  localparam int GSTATE_W = 42;
+  localparam int BLOCK_LOG_W = 4;
+  localparam int BLOCK_LOG_MIN = 6;
+  localparam int BLOCK_LOG_MAX = 12;
+  localparam int WINDOW_W = 16;
+  localparam int WIDE_ENERGY_W = 48;
+  localparam int LOG_POWER_W = 16;
+  localparam int LOG_POWER_FRAC = 8;
+  localparam int TAG_W = 8;
+  localparam int BINS_PER_PIPE = 4;
+  localparam int BLOCK_COUNT_W = 32;
+
+  // Resonance detection
+  localparam int EWMA_SHIFT_W = 3;
+  localparam int PERSIST_W = 8;
+  localparam int SWEEP_COUNT_W = 12;
+  localparam int DWELL_W = 8;
+
+  // Damping
+  localparam int CURRENT_W = 10;
+  localparam int CREDIT_W = 20;
+  localparam int PULSE_LEN_W = 8;
+  localparam int LFSR_W = 16;
+
+  // Telemetry and capping
+  localparam int EVENT_WEIGHT_W = 4;
+  localparam int PERIOD_ENERGY_W = 32;
+  localparam int PACKAGE_ENERGY_W = 64;
+  localparam int AVG_W = 32;
+  localparam int WINDOW_SEL_W = 5;
+  localparam int GAIN_W = 16;
+
+  // Event log
+  localparam int LOG_DEPTH = 128;
+  localparam int LOG_ENTRY_W = 64;
+  localparam int SNAP_WORDS = 256;
+  localparam int SNAP_W = 32;
+  localparam int EVENT_TYPE_W = 8;
+  localparam int EVENT_INDEX_W = 8;
+  localparam int EVENT_DATA_W = 16;
+
   // Droop response
   localparam int THROTTLE_W = 2;
   localparam int DROOP_TIME_W = 16;
@@ -129,7 +181,35 @@ package wk_pkg;
   localparam int IRQ_DVFS_FAULT = 1;
   localparam int IRQ_DROOP_ESCALATE = 2;
   localparam int IRQ_PERIOD = 3;
-  localparam int IRQ_W = 4;
+  localparam int IRQ_RESONANCE = 4;
+  localparam int IRQ_SWEEP_DONE = 5;
+  localparam int IRQ_THERMAL = 6;
+  localparam int IRQ_LIMIT = 7;
+  localparam int IRQ_LOG = 8;
+  localparam int IRQ_LOG_DROP = 9;
+  localparam int IRQ_NO_SNAPSHOT = 10;
+  localparam int IRQ_W = 11;
+
+  // Event log entry types
+  typedef enum logic [EVENT_TYPE_W-1:0] {
+    EVENT_NONE = 8'd0,
+    EVENT_SENSE_FAULT = 8'd1,
+    EVENT_DROOP_ESCALATE = 8'd2,
+    EVENT_RES_SET = 8'd3,
+    EVENT_RES_CLEAR = 8'd4,
+    EVENT_SWEEP_DONE = 8'd5,
+    EVENT_DVFS_FAULT = 8'd6,
+    EVENT_DVFS_STRAY = 8'd7,
+    EVENT_LIMIT = 8'd8,
+    EVENT_THERMAL = 8'd9
+  } event_type_e;
+
+  // Event offered to the log by one source
+  typedef struct packed {
+    event_type_e              kind;
+    logic [EVENT_INDEX_W-1:0] index;
+    logic [EVENT_DATA_W-1:0]  data;
+  } log_event_t;
 
   // DVFS fault causes
   typedef enum logic [DVFS_CAUSE_W-1:0] {
@@ -155,6 +235,28 @@ package wk_pkg;
   typedef logic [BUDGET_W-1:0] budget_t;
   typedef logic [NUM_DOMAINS-1:0] domain_mask_t;
   typedef logic [NUM_EVENTS-1:0][EVENT_CNT_W-1:0] core_events_t;
+
+  typedef logic signed [SPEC_SAMPLE_W-1:0] spec_sample_t;
+  typedef logic [FREQ_WORD_W-1:0] freq_word_t;
+  typedef logic signed [COEF_W-1:0] coef_t;
+  typedef logic signed [LOG_POWER_W-1:0] log_power_t;
+  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [CURRENT_W-1:0] current_t;
+
+  // Spectrum settings of one block
+  typedef struct packed {
+    logic [DECIM_W-1:0]     ratio;
+    logic                   window;
+    logic [BLOCK_LOG_W-1:0] block_log;
+  } spec_cfg_t;
+
+  // One bin result at a block end
+  typedef struct packed {
+    log_power_t power;
+    freq_word_t word;
+    tag_t       tag;
+    logic       ok;
+  } bin_result_t;
 
   // Operating point
   typedef struct packed {
