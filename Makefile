@@ -110,6 +110,9 @@ $(BUILD)/tb_dvfs_%/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs
 $(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
 	$(call tb_build,dvfs,32,tb_dvfs)
 
+# Testbenches that bring their own build rules
+include $(wildcard dv/tb/*/tb.mk)
+
 # Run the test list; the runner builds what the list needs
 test:
 	@$(PYTHON) dv/run_tests --jobs $(JOBS) --build $(BUILD)
