@@ -13,6 +13,7 @@ void usage() {
   std::printf(
       "usage: wk_sim --scenario NAME [--seed N] [--cores N] [--sites N] [--bins N]\n"
       "              [--cycles N] [--progress N] [--opt key=value ...] [+verilator+...]\n"
+      "              [--f-res HZ] [--q Q] [--decim R] [--block N]\n"
       "       wk_sim --list\n");
 }
 
@@ -75,6 +76,14 @@ int main(int argc, char** argv) {
       } else {
         options.values[text.substr(0, eq)] = text.substr(eq + 1);
       }
+    } else if (arg == "--f-res") {
+      options.values["f_res"] = value();
+    } else if (arg == "--q") {
+      options.values["q"] = value();
+    } else if (arg == "--decim") {
+      options.values["decim"] = value();
+    } else if (arg == "--block") {
+      options.values["block"] = value();
     } else if (arg == "-h" || arg == "--help") {
       usage();
       return 0;
@@ -97,9 +106,6 @@ int main(int argc, char** argv) {
   if (!error.empty()) {
     usage();
     return finish(name, error);
-  }
-  if (name == "resonance") {
-    return finish(name, "the spectrum path and resonance detection are not built in this release");
   }
   if (name == "cap-step") {
     return finish(name, "telemetry and power capping are not built in this release");

@@ -1,0 +1,85 @@
+// Set-up shared by the detection, damping, log and sweep scenarios
+#pragma once
+
+#include <cmath>
+#include <cstdint>
+#include <string>
+
+#include "core_load.h"
+#include "scenario_util.h"
+
+namespace wk {
+
+// Spectrum region, from the specification's register table
+constexpr uint16_t kSpecCtrl = 0x3000;
+constexpr uint16_t kSpecStatus = 0x3004;
+constexpr uint16_t kBlockCount = 0x300C;
+inline uint16_t bin_word_addr(int site, int bin) { return static_cast<uint16_t>(0x3400 + 4 * (16 * site + bin)); }
+inline uint16_t bin_power_addr(int site, int bin) { return static_cast<uint16_t>(0x3800 + 4 * (16 * site + bin)); }
+inline uint16_t wide_power_addr(int site) { return static_cast<uint16_t>(0x3C00 + 4 * site); }
+
+constexpr double kClockHz = 400e6;
+constexpr int kLoopOffset = -640;
+constexpr uint32_t kLoopGain = 0x2800;
+
+// Spectrum settings of a run
+struct SpectrumSetup {
+  int decim = 4;
+  int block = 1024;
+  bool window = false;
+  double f_res = 37.5e6;
+};
+
+inline int block_log_of(int block) {
+  int log = 0;
+  while ((1 << log) < block) ++log;
+  return log;
+}
+
+inline uint32_t word_of(double hz, int decim) {
+  const double rate = kClockHz / decim;
+  return static_cast<uint32_t>(std::lround(hz / rate * 16777216.0)) & 0xFFFFFFu;
+}
+
+inline double hz_of(uint32_t word, int decim) { return word / 16777216.0 * kClockHz / decim; }
+
+// Power word to dB, 256 LSB per factor of two
+inline double word_db(int16_t word) { return word * 10.0 * std::log10(2.0) / 256.0; }
+
+// Bin 0 on the resonance, the rest spread over the passband
+inline double bin_hz(const SpectrumSetup& setup, int bin) {
+  if (bin == 0) return setup.f_res;
+  const double rate = kClockHz / setup.decim;
+  if (kNumBins == 2) return 0.1 * rate;
+  return rate * (0.05 + 0.35 * (bin - 1) / (kNumBins - 2));
+}
+
+// Sites enabled with the sensor calibration and their comparators out of reach
+inline void program_quiet_sites(Context& ctx) {
+  for (int s = 0; s < kNumSites; ++s) {
+    ctx.write_ok(WK_PCU_SITE_CAL(s), (uint32_t(kLoopOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) |
+                                         (kLoopGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
+    ctx.write_ok(WK_PCU_SITE_THRESH(s), 4095u | (4095u << WK_PCU_SITE_THRESH2_SHIFT));
+    ctx.write_ok(WK_PCU_SITE_HYST(s), 0);
+    ctx.write_ok(WK_PCU_SITE_MASK(s), 1u << ctx.plants.sites[s].home);
+    ctx.write_ok(WK_PCU_SITE_CTRL(s),
+                 WK_PCU_SITE_CTRL_ENABLE | (uint32_t(ctx.plants.sites[s].home) << WK_PCU_SITE_CTRL_HOME_SHIFT));
+  }
+}
+
+// True when a read of the address completes without PSLVERR
+inline bool mapped(Context& ctx, uint16_t addr) { return !ctx.access(false, addr).error; }
+
+// Program block length, ratio and every bin, then commit and wait for the apply
+inline bool program_spectrum(Context& ctx, const SpectrumSetup& setup) {
+  const uint32_t ctrl = static_cast<uint32_t>(block_log_of(setup.block)) | (setup.window ? 1u << 4 : 0u) |
+                        (static_cast<uint32_t>(setup.decim) << 8);
+  if (ctx.write(kSpecCtrl, ctrl)) return false;
+  for (int s = 0; s < kNumSites; ++s)
+    for (int b = 0; b < kNumBins; ++b)
+      ctx.write_ok(bin_word_addr(s, b), word_of(bin_hz(setup, b), setup.decim) | (1u << 31));
+  ctx.write_ok(WK_PCU_COMMIT, WK_PCU_COMMIT_SPECTRUM);
+  return poll(ctx, kSpecStatus, 1, 0, 4ull * 4096 * 64 + 10000);
+}
+
+}  // namespace wk
