@@ -4,6 +4,7 @@ models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
 wk_ram_sp.sv
+wk_cordic.sv
 wk_timebase.sv
 wk_sense_site.sv
 wk_sense.sv

@@ -1,0 +1,187 @@
+// Goertzel coefficient CORDIC
+
+module wk_cordic
+  import wk_pkg::*;
+#(
+    parameter int ID_W = 8
+) (
+    input  logic                  i_clk,
+    input  logic                  i_rst_n,
+    input  logic                  i_valid,
+    input  freq_word_t            i_word,
+    input  logic       [ID_W-1:0] i_id,
+    output logic                  o_valid,
+    output coef_t                 o_coef,
+    output logic       [ID_W-1:0] o_id
+);
+
+  // Rotations and widths
+  localparam int ITERATIONS = 28;
+  localparam int CORDIC_LATENCY = ITERATIONS + 2;
+  localparam int OCTANT_W = 3;
+  localparam int RESIDUE_W = FREQ_WORD_W - OCTANT_W;
+  localparam int ANGLE_GUARD = 11;
+  localparam int VECTOR_FRAC = 32;
+  localparam int DATA_W = VECTOR_FRAC + 2;
+  localparam int OUT_SHIFT = VECTOR_FRAC - 1 - COEF_FRAC;
+
+  typedef logic signed [DATA_W-1:0] data_t;
+
+  // Gain-compensated start vector, 0.60725293500888 at 32 fraction bits
+  localparam data_t X_START = DATA_W'(64'd2608131496);
+  localparam data_t OUT_HALF = DATA_W'(1) <<< (OUT_SHIFT - 1);
+
+  // Arc tangents of 2**-i in units of 2**-35 of a turn
+  localparam data_t [ITERATIONS-1:0] ARC = {
+    DATA_W'(64'd41),
+    DATA_W'(64'd81),
+    DATA_W'(64'd163),
+    DATA_W'(64'd326),
+    DATA_W'(64'd652),
+    DATA_W'(64'd1304),
+    DATA_W'(64'd2608),
+    DATA_W'(64'd5215),
+    DATA_W'(64'd10430),
+    DATA_W'(64'd20861),
+    DATA_W'(64'd41722),
+    DATA_W'(64'd83443),
+    DATA_W'(64'd166886),
+    DATA_W'(64'd333772),
+    DATA_W'(64'd667544),
+    DATA_W'(64'd1335088),
+    DATA_W'(64'd2670177),
+    DATA_W'(64'd5340352),
+    DATA_W'(64'd10680694),
+    DATA_W'(64'd21361306),
+    DATA_W'(64'd42721961),
+    DATA_W'(64'd85438707),
+    DATA_W'(64'd170835723),
+    DATA_W'(64'd341338648),
+    DATA_W'(64'd680038049),
+    DATA_W'(64'd1339671259),
+    DATA_W'(64'd2535467245),
+    DATA_W'(64'd4294967296)
+  };
+
+  // Valid and tag delay
+  logic  [CORDIC_LATENCY-1:0]           valid_r;
+  logic  [CORDIC_LATENCY-1:0][ID_W-1:0] id_r;
+
+  // Octant fold
+  logic  [     RESIDUE_W : 0]           residue;
+  logic                                 use_sine_nxt;
+  logic                                 negate_nxt;
+
+  // Rotation stages, entry 0 after the fold
+  data_t [      ITERATIONS:0]           x_r;
+  data_t [      ITERATIONS:0]           y_r;
+  data_t [    ITERATIONS-1:0]           z_r;
+  logic  [      ITERATIONS:0]           use_sine_r;
+  logic  [      ITERATIONS:0]           negate_r;
+
+  // Output stage
+  data_t                                picked;
+  data_t                                rounded;
+  coef_t                                coef_r;
+
+  // Delay valid and tag
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      valid_r <= '0;
+    end else begin
+      valid_r <= {valid_r[CORDIC_LATENCY-2:0], i_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    id_r <= {id_r[CORDIC_LATENCY-2:0], i_id};
+  end
+
+  // Fold the angle into the first octant
+  always_comb begin
+    logic [OCTANT_W-1:0] octant;
+    octant = i_word[FREQ_WORD_W-1-:OCTANT_W];
+    if (octant[0]) begin
+      residue = (RESIDUE_W + 1)'(1) << RESIDUE_W;
+      residue = residue - {1'b0, i_word[RESIDUE_W-1:0]};
+    end else begin
+      residue = {1'b0, i_word[RESIDUE_W-1:0]};
+    end
+    use_sine_nxt = octant[0] ^ octant[1];
+    negate_nxt   = (octant == 3'd2) || (octant == 3'd3) || (octant == 3'd4) || (octant == 3'd5);
+  end
+
+  always_ff @(posedge i_clk) begin
+    x_r[0]        <= X_START;
+    y_r[0]        <= '0;
+    z_r[0]        <= DATA_W'(residue) <<< ANGLE_GUARD;
+    use_sine_r[0] <= use_sine_nxt;
+    negate_r[0]   <= negate_nxt;
+  end
+
+  // Rotate one step per stage
+  for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
+    data_t x_shift;
+    data_t y_shift;
+    assign x_shift = x_r[stage] >>> stage;
+    assign y_shift = y_r[stage] >>> stage;
+
+    always_ff @(posedge i_clk) begin
+      if (z_r[stage] >= 0) begin
+        x_r[stage+1] <= x_r[stage] - y_shift;
+        y_r[stage+1] <= y_r[stage] + x_shift;
+      end else begin
+        x_r[stage+1] <= x_r[stage] + y_shift;
+        y_r[stage+1] <= y_r[stage] - x_shift;
+      end
+      use_sine_r[stage+1] <= use_sine_r[stage];
+      negate_r[stage+1]   <= negate_r[stage];
+    end
+
+    // The angle left after the last step is not needed
+    if (stage < ITERATIONS - 1) begin : g_angle
+      always_ff @(posedge i_clk) begin
+        if (z_r[stage] >= 0) begin
+          z_r[stage+1] <= z_r[stage] - ARC[stage];
+        end else begin
+          z_r[stage+1] <= z_r[stage] + ARC[stage];
+        end
+      end
+    end
+  end
+
+  // Pick cosine or sine, negate and round to the coefficient
+  assign picked = use_sine_r[ITERATIONS] ? y_r[ITERATIONS] : x_r[ITERATIONS];
+
+  always_comb begin
+    if (negate_r[ITERATIONS]) begin
+      rounded = (~picked) + OUT_HALF + DATA_W'(1);
+    end else begin
+      rounded = picked + OUT_HALF;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    coef_r <= COEF_W'(rounded >>> OUT_SHIFT);
+  end
+
+  assign o_valid = valid_r[CORDIC_LATENCY-1];
+  assign o_coef  = coef_r;
+  assign o_id    = id_r[CORDIC_LATENCY-1];
+
+  // Checks
+`ifndef SYNTHESIS
+  initial begin
+    assert (CORDIC_LATENCY <= 32)
+    else $error("wk_cordic: latency %0d is past the apply margin", CORDIC_LATENCY);
+  end
+
+  a_valid_known :
+  assert property (@(posedge i_clk) !i_rst_n || !$isunknown(o_valid));
+
+  a_coef_range :
+  assert property (@(posedge i_clk) !i_rst_n || !o_valid ||
+      ((o_coef <= coef_t'(2 <<< COEF_FRAC)) && (o_coef >= -coef_t'(2 <<< COEF_FRAC))));
+`endif
+
+endmodule
