@@ -440,6 +440,370 @@ While the group is pending, ``COMMIT.SPECTRUM`` reads 1 and a write to any
 spectrum-group register, or a second commit, completes with ``PSLVERR`` and
 changes nothing.
 
+Telemetry
+---------
+
+The telemetry unit estimates every core's current each cycle from its
+activity counts, closes the energy of each control period, keeps the package
+energy and three running averages, and watches the domain temperatures and
+the thermal trip pin. In this section ``s`` is the rising edge that ends a
+period strobe cycle, and ``s + k`` is the ``k``-th edge after it.
+
+Current estimate
+~~~~~~~~~~~~~~~~
+
+Core ``c`` reports in every cycle a 2-bit count ``n_k`` for each activity
+class ``k`` from 0 to 3 (bits [2k+1:2k] of the core's byte of
+``i_core_events``). With the active 4-bit class weights ``WEIGHT_k`` of
+``TELEM_WEIGHT``, its current estimate is
+
+``I_c = n_0 * WEIGHT_0 + n_1 * WEIGHT_1 + n_2 * WEIGHT_2 + n_3 * WEIGHT_3``
+
+which lies between 0 and 180 and is exact. The counts sampled at edge ``n``
+give the estimate held from edge ``n`` to edge ``n + 1``, computed with the
+weights in force in the cycle before edge ``n``. The estimate is 0 after
+reset. The damping unit takes the same estimate.
+
+Period energy
+~~~~~~~~~~~~~
+
+The raw energy ``A_d`` of domain ``d`` in a period is the sum of ``I_c`` over
+its cores and over the counts sampled in the 4,000 cycles from cycle
+``S - 4001`` to cycle ``S - 2``, where ``S`` is the strobe cycle that closes
+the period. Counts of cycles before cycle 0 count as 0. ``A_d`` is at most
+8 x 180 x 4,000 and never saturates. An empty domain has ``A_d = 0``.
+
+Each domain's raw energy is scaled once per period by ``ENERGY_SCALE`` of the
+VF table at the domain's target level, both taken in the strobe cycle ``S``
+(before any apply at edge ``s``):
+
+``Q_d = floor(A_d * ENERGY_SCALE[target_d] / 4096)``
+
+The period energy is ``E = Q_0 + ... + Q_7`` (below 2**30) and the period
+current is ``J = floor((A_0 + ... + A_7) / 16)``. Both carry 8 fraction bits
+relative to a per-cycle mean, so ``E / 256`` is the period's power in power
+units when ``ENERGY_SCALE`` is 256 times the power of one current unit, and
+``J / 256`` is the package current summed over the period and divided by
+4,096. The 64-bit package energy ``ENERGY`` adds ``E`` once per period and
+wraps modulo 2**64.
+
+Running averages
+~~~~~~~~~~~~~~~~
+
+Three averages follow one input each: the short-window power and the
+long-window power follow ``E``, and the current average follows ``J``. Each
+has its own window setting ``w`` from 0 to 31 in ``TELEM_WINDOW``. Setting
+``w`` stands for the window ``T_w = 1 ms * 64000**(w / 31)``, from 1 ms to
+64 s, and for the coefficient ``a_w = 1 - exp(-10 us / T_w)`` per period,
+held as a 16-bit mantissa ``C_w`` and a shift ``s_w``:
+``a_w = C_w / 2**(16 + s_w)``, where ``s_w`` is the integer that puts
+``a_w * 2**(16 + s_w)`` in [32768, 65536) and ``C_w`` is that product rounded
+to the nearest integer. The table below lists every entry, and the RTL uses
+exactly these values.
+
+Each average keeps a 46-bit state ``Y`` with 16 fraction bits, 0 after reset.
+Once per period, with ``X`` its input,
+
+``D = X * 65536 - Y`` and ``DELTA = floor(|D| * C_w / 2**(16 + s_w))``
+
+and ``Y`` becomes ``Y + DELTA`` when ``D >= 0`` and ``Y - DELTA`` otherwise,
+so ``Y`` never passes its input. The average read out is
+``floor(Y / 65536)``, 32 bits. The step uses the window setting in force
+after the apply at edge ``s``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``w``
+     - ``T_w`` (ms)
+     - ``C_w``
+     - ``s_w``
+   * - 0
+     - 1.000
+     - 41734
+     - 6
+   * - 1
+     - 1.429
+     - 58497
+     - 7
+   * - 2
+     - 2.042
+     - 40978
+     - 7
+   * - 3
+     - 2.918
+     - 57393
+     - 8
+   * - 4
+     - 4.170
+     - 40183
+     - 8
+   * - 5
+     - 5.959
+     - 56259
+     - 9
+   * - 6
+     - 8.516
+     - 39379
+     - 9
+   * - 7
+     - 12.17
+     - 55123
+     - 10
+   * - 8
+     - 17.39
+     - 38579
+     - 10
+   * - 9
+     - 24.85
+     - 53998
+     - 11
+   * - 10
+     - 35.51
+     - 37789
+     - 11
+   * - 11
+     - 50.75
+     - 52891
+     - 12
+   * - 12
+     - 72.52
+     - 37013
+     - 12
+   * - 13
+     - 103.6
+     - 51803
+     - 13
+   * - 14
+     - 148.1
+     - 36251
+     - 13
+   * - 15
+     - 211.6
+     - 50736
+     - 14
+   * - 16
+     - 302.4
+     - 35505
+     - 14
+   * - 17
+     - 432.2
+     - 49691
+     - 15
+   * - 18
+     - 617.6
+     - 34773
+     - 15
+   * - 19
+     - 882.5
+     - 48667
+     - 16
+   * - 20
+     - 1,261
+     - 34056
+     - 16
+   * - 21
+     - 1,802
+     - 47664
+     - 17
+   * - 22
+     - 2,575
+     - 33354
+     - 17
+   * - 23
+     - 3,680
+     - 46681
+     - 18
+   * - 24
+     - 5,259
+     - 65333
+     - 19
+   * - 25
+     - 7,515
+     - 45719
+     - 19
+   * - 26
+     - 10,740
+     - 63987
+     - 20
+   * - 27
+     - 15,347
+     - 44777
+     - 20
+   * - 28
+     - 21,931
+     - 62668
+     - 21
+   * - 29
+     - 31,340
+     - 43854
+     - 21
+   * - 30
+     - 44,786
+     - 61376
+     - 22
+   * - 31
+     - 64,000
+     - 42950
+     - 22
+
+Period results
+~~~~~~~~~~~~~~
+
+The domain raw energies, ``E``, ``J``, ``ENERGY``, the three averages and
+``TELEM_PERIODS`` change together at edge ``s + 40``, and ``o_done`` is high
+in the cycle that follows it. All are 0 after reset.
+
+Temperature and trip
+~~~~~~~~~~~~~~~~~~~~
+
+Every domain whose bit is set in ``THERM_CTRL.ENABLE`` has a hot flag. The
+flag sets when the domain's temperature ``t`` is at least ``TRIP_TEMP`` and
+clears when ``t + HYST < TRIP_TEMP``, computed to 11 bits, so with ``HYST``
+at or above ``TRIP_TEMP`` it never clears. The temperatures sampled at edge
+``n`` update the flags at edge ``n``. A domain whose enable bit is clear has
+its flag at 0.
+
+The trip ``o_trip`` is set after edge ``n`` when any hot flag is set after
+edge ``n`` or the synchronized trip pin is high in the cycle before edge
+``n``, so it follows ``THERMAL.TRIP`` one cycle later. The pin always counts,
+whatever ``THERM_CTRL`` holds. A thermal event is raised in the cycle after
+any edge at which the trip or a hot flag changes. It sets the ``THERMAL``
+interrupt status and is logged as an ``EVENT_THERMAL`` entry with index 0 and
+data bits [7:0] the hot flags and bit 8 the trip, as they are after the
+change.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - New weights applied at edge ``s``
+     - The estimate taken at edge ``s`` uses the old weights, and estimates
+       from edge ``s + 1`` on use the new ones.
+   * - New window settings applied at edge ``s``
+     - The step of the period closed at ``s`` uses them.
+   * - ``ENERGY_LO`` read whose first access cycle ends at edge ``s + 40``
+     - It returns the old low word and copies the old high word.
+   * - ``ENERGY_HI`` read with no ``ENERGY_LO`` read before it
+     - It returns the last copy, 0 after reset.
+   * - A temperature crossing and a pin change at the same edge
+     - One thermal event carries both.
+   * - ``THERM_CTRL`` or ``THERM_LIMIT`` written
+     - The flags use the new values from the edge after the write.
+
+Power and current capping
+-------------------------
+
+The capping unit runs three PI limiters once per period and sets the package
+budget ``BG`` that the allocation pass divides. Limiter 0 holds the
+short-window power to ``LIMIT_0``, limiter 1 the long-window power to
+``LIMIT_1`` and limiter 2 the current average to ``LIMIT_2``. Edges are
+counted from the strobe edge ``s`` as in `Telemetry`_.
+
+Limiter step
+~~~~~~~~~~~~
+
+A step starts in the cycle ``o_done`` of the telemetry unit is high and takes
+that cycle's averages and active settings. Limiter ``j`` compares its average
+``V_j`` (``POWER_SHORT``, ``POWER_LONG`` or ``CURRENT_AVG``) with its limit:
+
+``e_j = LIMIT_j * 256 - V_j``, saturated to [-(2**24 - 1), 2**24 - 1]
+
+so the error carries 8 fraction bits. ``KP`` is unsigned with 8 fraction bits
+(0x100 is 1.0), ``KI`` is an unsigned integer and ``KI_SHIFT`` a shift from 0
+to 31. The integrator ``I_j`` is unsigned, 46 bits with 24 fraction bits. With
+``P_j = |e_j| * KP_j`` and ``K_j = floor(|e_j| * KI_j / 2**KI_SHIFT_j)``:
+
+- ``I'_j = I_j + K_j`` and ``v_j = I'_j + 256 * P_j`` when ``e_j >= 0``;
+- ``I'_j = I_j - K_j`` and ``v_j = I'_j - 256 * P_j`` when ``e_j < 0``;
+- the limiter output is ``u_j = floor(v_j / 2**24)`` saturated to 0 and
+  2**22 - 1.
+
+So the proportional gain is ``KP / 256`` and the integral gain per period is
+``KI / 2**(16 + KI_SHIFT)``, both in power units of budget per power unit of
+error (per current unit for limiter 2). All three outputs change together at
+edge ``s + 73``, and the unit's own ``o_done`` is high in the cycle after. Every
+output is 2**22 - 1 and every integrator 0 after reset.
+
+Budget
+~~~~~~
+
+The budget is formed in every cycle from registered values only: the limiter
+outputs, the ``ENABLE`` bits and ``EMERGENCY`` of the capping region, the
+active ``BUDGET_CEIL`` (the ceiling ``C``) and the trip ``o_trip``.
+
+- While the trip is set, the budget is ``min(EMERGENCY, C)``.
+- Otherwise it is the lowest of ``C`` and the outputs of the enabled
+  limiters.
+
+The binding input names what sets the budget: 4 for the trip, 0 for the
+ceiling when no enabled output is below ``C``, or else the lowest-numbered
+enabled limiter whose output equals the budget (1 for limiter 0, 2 for
+limiter 1, 3 for limiter 2). With every limiter disabled, which is the reset
+state, the budget is ``BUDGET_CEIL``. A ceiling or an ``EMERGENCY`` applied at
+edge ``s``, and a trip that is set after edge ``s``, are therefore used by the
+allocation pass that starts in the next cycle. A new limiter output, from edge
+``s + 73``, is used by the pass of the following period.
+
+``CAP_STATUS`` shows the budget and binding input of the cycle the read
+samples. When the binding input changes, a limit event is raised in the cycle
+after the change. It sets the ``LIMIT`` interrupt status and is logged as an
+``EVENT_LIMIT`` entry whose index is the new binding input and whose data is
+0.
+
+Anti-windup
+~~~~~~~~~~~
+
+At edge ``s + 74`` every integrator is rewritten from the budget, the binding
+input, ``C`` and the trip of the cycle before that edge:
+
+- the integrator of the enabled limiter that is binding, with the trip clear,
+  becomes ``I'_j`` clamped to 0 and ``C * 2**24``;
+- every other integrator, including those of disabled limiters and all of
+  them while the trip is set, becomes the budget times 2**24.
+
+A limiter that does not set the budget therefore does not wind up, and it
+takes over from the present budget with no jump. While the trip holds the
+emergency level every integrator restarts from that level, and the limiters
+resume from it when the trip clears.
+
+Recommended gains
+~~~~~~~~~~~~~~~~~
+
+When the power reported for a period tracks the budget with a gain near 1,
+the loop settles fastest without overshoot with ``KP = 0x100`` and ``KI`` and
+``KI_SHIFT`` equal to ``C_w`` and ``s_w`` of the window setting of the
+limiter's average, which gives an integral gain of ``a_w`` per period. The
+short-window average then settles within 3% of its limit in about six
+windows after a load step. The reset values follow this rule for the reset
+window settings.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Ceiling, ``EMERGENCY`` or an ``ENABLE`` bit applied at edge ``s``
+     - The pass that starts in the next cycle uses the new budget.
+   * - Limit or gain applied at edge ``s``
+     - The step of that period (outputs at ``s + 73``) uses it.
+   * - Trip set or cleared at edge ``s + 73``
+     - The budget and binding input follow the trip from that edge, and the
+       integrators at ``s + 74`` follow the rule for the trip as it is then.
+   * - ``EMERGENCY`` above the ceiling
+     - The budget under a trip is the ceiling.
+   * - Two enabled outputs equal and lowest
+     - The lower-numbered limiter is binding.
+   * - An enabled output equal to ``C``
+     - The ceiling is binding.
+
 Power allocation
 ----------------
 
@@ -448,9 +812,9 @@ Inputs of a pass
 
 A pass runs once per control period and starts in the cycle after the period
 strobe, when it samples ``i_core_req_level`` and ``i_core_boost_req``. It uses
-the budget ``BG``, which is the active ``BUDGET_CEIL`` until the capping unit
-is built, the active loop-group settings and the active VF table, all as they
-are after the apply at the strobe edge.
+the budget ``BG`` of the capping unit in that cycle (see `Budget`_), the
+active loop-group settings and the active VF table, all as they are after the
+apply at the strobe edge.
 
 The requested level of a domain is the highest requested level of its cores.
 Every core's demand ``d`` is ``POWER`` of its domain's requested level from
@@ -929,6 +1293,118 @@ read returns it, and the active copy takes the shadow at the apply after
      - RO
      - [15:0] wideband power word of the last block; [23:16] its tag;
        [24] block valid; [25] a result has arrived. 0 after reset.
+
+Telemetry region, 0x6000
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``TELEM_WEIGHT``
+     - SH
+     - [3:0] ``WEIGHT_0`` 1; [7:4] ``WEIGHT_1`` 1; [11:8] ``WEIGHT_2`` 1;
+       [15:12] ``WEIGHT_3`` 1
+   * - 0x004
+     - ``TELEM_WINDOW``
+     - SH
+     - [4:0] ``SHORT`` 0; [12:8] ``LONG`` 20; [20:16] ``CURRENT`` 0
+   * - 0x008
+     - ``THERM_CTRL``
+     - RW
+     - [7:0] ``ENABLE`` per domain, 0
+   * - 0x00C
+     - ``THERM_LIMIT``
+     - RW
+     - [9:0] ``TRIP_TEMP`` 1023; [25:16] ``HYST`` 0
+   * - 0x010
+     - ``THERM_STATUS``
+     - RO
+     - [7:0] hot flags; [8] trip
+   * - 0x014
+     - ``TELEM_PERIODS``
+     - RO
+     - [31:0] periods closed since reset, wrapping
+   * - 0x018
+     - ``ENERGY_LO``
+     - RO
+     - [31:0] ``ENERGY`` [31:0]. A read also copies ``ENERGY`` [63:32] to
+       ``ENERGY_HI``.
+   * - 0x01C
+     - ``ENERGY_HI``
+     - RO
+     - [31:0] the copy made by the last ``ENERGY_LO`` read, 0
+   * - 0x020
+     - ``PERIOD_ENERGY``
+     - RO
+     - [31:0] ``E`` of the last period
+   * - 0x024
+     - ``PERIOD_CURRENT``
+     - RO
+     - [31:0] ``J`` of the last period
+   * - 0x028
+     - ``POWER_SHORT``
+     - RO
+     - [31:0] short-window power average
+   * - 0x02C
+     - ``POWER_LONG``
+     - RO
+     - [31:0] long-window power average
+   * - 0x030
+     - ``CURRENT_AVG``
+     - RO
+     - [31:0] current average
+   * - 0x100 + 4 d
+     - ``DOMAIN_ENERGY``
+     - RO
+     - [22:0] ``A_d`` of the last period
+
+Capping region, 0x7000
+^^^^^^^^^^^^^^^^^^^^^^
+
+Limiter ``j`` (0 short power, 1 long power, 2 current) has a block of four
+registers at 0x7000 + 16 j.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000 + 16 j
+     - ``CAP_LIMIT``
+     - SH
+     - [21:0] ``LIMIT`` 0; [31] ``ENABLE`` 0
+   * - 0x004 + 16 j
+     - ``CAP_KP``
+     - SH
+     - [15:0] ``KP`` 0x100
+   * - 0x008 + 16 j
+     - ``CAP_KI``
+     - SH
+     - [15:0] ``KI``; [20:16] ``KI_SHIFT``. Reset 41734 and 6 for limiters 0
+       and 2, 34056 and 16 for limiter 1.
+   * - 0x00C + 16 j
+     - ``CAP_OUTPUT``
+     - RO
+     - [21:0] limiter output ``u_j``, 0x3FFFFF
+   * - 0x040
+     - ``CAP_EMERGENCY``
+     - SH
+     - [21:0] budget under a thermal trip, 0
+   * - 0x044
+     - ``CAP_STATUS``
+     - RO
+     - [21:0] budget; [26:24] binding input
+   * - 0x050 + 4 j
+     - ``CAP_INTEGRAL``
+     - RO
+     - [21:0] ``floor(I_j / 2**24)``, 0
 
 Allocation region, 0x8000
 ^^^^^^^^^^^^^^^^^^^^^^^^^
