@@ -23,7 +23,7 @@ constexpr int kLoopOffset = -640;
 constexpr uint32_t kLoopGain = 0x2800;
 
 // Spectrum settings of a run
-struct SpectrumSetup {
+struct LoopSpectrum {
   int decim = 4;
   int block = 1024;
   bool window = false;
@@ -47,7 +47,7 @@ inline double hz_of(uint32_t word, int decim) { return word / 16777216.0 * kCloc
 inline double word_db(int16_t word) { return word * 10.0 * std::log10(2.0) / 256.0; }
 
 // Bin 0 on the resonance, the rest spread over the passband
-inline double bin_hz(const SpectrumSetup& setup, int bin) {
+inline double bin_hz(const LoopSpectrum& setup, int bin) {
   if (bin == 0) return setup.f_res;
   const double rate = kClockHz / setup.decim;
   if (kNumBins == 2) return 0.1 * rate;
@@ -71,7 +71,7 @@ inline void program_quiet_sites(Context& ctx) {
 inline bool mapped(Context& ctx, uint16_t addr) { return !ctx.access(false, addr).error; }
 
 // Program block length, ratio and every bin, then commit and wait for the apply
-inline bool program_spectrum(Context& ctx, const SpectrumSetup& setup) {
+inline bool program_loop_spectrum(Context& ctx, const LoopSpectrum& setup) {
   const uint32_t ctrl = static_cast<uint32_t>(block_log_of(setup.block)) | (setup.window ? 1u << 4 : 0u) |
                         (static_cast<uint32_t>(setup.decim) << 8);
   if (ctx.write(kSpecCtrl, ctrl)) return false;

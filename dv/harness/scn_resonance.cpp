@@ -38,7 +38,7 @@ void print_figures(Context& ctx, const char* label, const Figures& f) {
            total > 0 ? 100.0 * f.throttle_cycles[1] / total : 0.0);
 }
 
-void print_bins(Context& ctx, const SpectrumSetup& setup) {
+void print_bins(Context& ctx, const LoopSpectrum& setup) {
   for (int s = 0; s < kNumSites; ++s) {
     std::string line;
     char text[64];
@@ -57,7 +57,7 @@ void print_bins(Context& ctx, const SpectrumSetup& setup) {
 
 WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping off and on", 20000000) {
   using namespace wk;
-  SpectrumSetup spectrum;
+  LoopSpectrum spectrum;
   spectrum.f_res = ctx.opt.get_double("f_res", 37.5e6);
   spectrum.decim = static_cast<int>(ctx.opt.get_int("decim", 4));
   spectrum.block = static_cast<int>(ctx.opt.get_int("block", 1024));
@@ -96,7 +96,7 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
   // Spectrum path, where the build has it
   const bool have_spectrum = mapped(ctx, kSpecCtrl);
   if (have_spectrum) {
-    if (!program_spectrum(ctx, spectrum)) ctx.fail("spectrum settings were not applied");
+    if (!program_loop_spectrum(ctx, spectrum)) ctx.fail("spectrum settings were not applied");
   } else {
     ctx.info("the spectrum registers are not mapped in this build");
   }
