@@ -371,6 +371,22 @@ of at most 0.1 dB at every ``R``. Components from 0.6 of the output rate up to
 not fold onto a bin. The supply level (DC) is removed. ``x`` saturates at its
 limits.
 
+The decimator is a 2-tap input filter ``1 + z**-1`` at 400 MHz, an order-4 CIC
+that decimates by ``R / 2``, a normalizing shift, and a 27-tap symmetric FIR
+that compensates the droop of both and decimates by two. The FIR takes its
+coefficient set and shift from a generated table, one set per ``R``, with the
+residual gain of the shift folded in. A first-order DC blocker
+``(1 - z**-1) / (1 - (1 - 2**-8) * z**-1)`` follows at the output rate. A
+steady tone in the passband reaches ``x`` delayed by ``7.5 * R + 20.5`` cycles,
+plus the small phase lead of the DC blocker.
+
+The ratio is taken, and the decimator cleared, in the cycle in which
+``wk_decim`` sees a restart (cycle ``r``). Decimated samples then appear in
+cycles ``r + 17 + k * R`` for ``k = 1, 2, ...``. Reset acts as a restart with
+``R = 4`` in the cycle before cycle 0. The first 20 samples after a restart
+are 0, while the DC blocker's level follows the FIR output, so the supply
+level never enters ``x`` as a step.
+
 Blocks
 ~~~~~~
 
