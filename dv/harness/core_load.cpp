@@ -18,7 +18,8 @@ constexpr int kCountMax = 3;
 }  // namespace
 
 CoreLoad::CoreLoad()
-    : offset_(kNumCores, 0.0), residue_(kNumCores), demanded_(kNumCores, 0.0), delivered_(kNumCores, 0.0) {
+    : offset_(kNumCores, 0.0), residue_(kNumCores), demanded_(kNumCores, 0.0), delivered_(kNumCores, 0.0),
+      backlog_(kNumCores, 0.0) {
   for (auto& r : residue_) r.fill(0.0);
 }
 
@@ -28,6 +29,7 @@ void CoreLoad::configure(const CoreLoadSettings& settings, uint64_t seed) {
   std::uniform_real_distribution<double> spread(0.0, std::max(0.0, settings_.spread_cycles));
   for (int c = 0; c < kNumCores; ++c) {
     offset_[c] = settings_.spread_cycles > 0.0 ? spread(rng) : 0.0;
+    backlog_[c] = 0.0;
     // Stagger the quantizer residues so that classes do not step together
     for (int k = 0; k < kClasses; ++k) residue_[c][k] = 0.25 * k;
   }
@@ -52,7 +54,12 @@ void CoreLoad::step(const std::vector<uint8_t>& throttle, const std::array<int, 
       want = phase < settings_.duty ? settings_.high : settings_.low;
     }
     demanded_[c] = want;
-    const double got = want * throttle_scale(throttle[c]);
+
+    // Execute what the throttle allows, oldest work first
+    const double capacity = throttle_scale(throttle[c]);
+    const double offered = backlog_[c] + want;
+    const double got = std::min(offered, capacity);
+    backlog_[c] = std::min(offered - got, std::max(0.0, settings_.backlog_cycles));
 
     // Quantize the delivered activity into event counts, carrying the residue
     uint8_t word = 0;

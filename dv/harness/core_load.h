@@ -13,10 +13,12 @@ namespace wk {
 
 class Context;
 
-// A vector loop on every core: activity alternates between a high and a low
-// level at loop_hz. Throttle scales what a core delivers in the cycle it is
-// seen, and work that is throttled away is lost, not deferred, so the loop keeps
-// its period.
+// A vector loop on every core: the work it offers alternates between a high
+// and a low level at loop_hz. Throttle caps what a core can execute in the cycle
+// it is seen (1, 0.6, 0.3 or 0.05 of full activity). Work that does not fit is
+// kept as a backlog and executed in later cycles, up to backlog_cycles of
+// full-activity work; beyond that the loop slips and the work is lost. With
+// backlog_cycles at 0 every throttled share is lost.
 struct CoreLoadSettings {
   double loop_hz = 37.5e6;   // 0 holds every core at the high level
   double high = 1.0;         // activity in the busy half of the loop
@@ -26,6 +28,7 @@ struct CoreLoadSettings {
   double amps_idle = 0.1;    // per core, independent of activity
   double amps_full = 1.2;    // per core at activity 1 and ratio 0
   double amps_per_ratio = 0.03;
+  double backlog_cycles = 8.0;
 };
 
 class CoreLoad {
@@ -46,6 +49,7 @@ class CoreLoad {
   double total_amps() const { return total_amps_; }
   double demanded(int core) const { return demanded_[core]; }
   double delivered(int core) const { return delivered_[core]; }
+  double backlog(int core) const { return backlog_[core]; }
   uint64_t cycles() const { return cycles_; }
 
  private:
@@ -54,6 +58,7 @@ class CoreLoad {
   std::vector<std::array<double, 4>> residue_;
   std::vector<double> demanded_;
   std::vector<double> delivered_;
+  std::vector<double> backlog_;
   double total_amps_ = 0.0;
   uint64_t cycles_ = 0;
 };

@@ -83,3 +83,44 @@ inline bool program_loop_spectrum(Context& ctx, const LoopSpectrum& setup) {
 }
 
 }  // namespace wk
+
+namespace wk {
+
+// Sensor codes made of tones and noise on top of each site's domain voltage,
+// in place of the PDN, for detection and log cases that need a known input
+struct ToneSensors {
+  struct Tone {
+    double hz = 0.0;
+    double amplitude = 0.0;  // codes
+    uint32_t sites = 0xFFFFFFFFu;
+  };
+  std::vector<Tone> tones;
+  double noise_codes = 0.0;
+  std::vector<int64_t> stuck_from = std::vector<int64_t>(kNumSites, -1);
+  std::vector<int64_t> stuck_to = std::vector<int64_t>(kNumSites, -1);
+  std::vector<uint16_t> held = std::vector<uint16_t>(kNumSites, 0);
+  uint64_t samples = 0;
+
+  void attach(Context& ctx) {
+    ctx.before_edge.push_back([this, &ctx](PortSample& s) {
+      std::normal_distribution<double> gauss(0.0, 1.0);
+      const int64_t dut_cycle = s.rst_n ? ctx.mirror.dut_cycle + 1 : -1;
+      for (int i = 0; i < kNumSites; ++i) {
+        const double volts = ctx.plants.domain_volts(ctx.plants.sites[i].home);
+        double value = (volts - kSenseBaseVolts) / kSenseLsbVolts;
+        for (const Tone& t : tones) {
+          if ((t.sites >> (i % 32)) & 1u)
+            value += t.amplitude * std::sin(2.0 * M_PI * t.hz * static_cast<double>(samples) / kClockHz);
+        }
+        if (noise_codes > 0.0) value += noise_codes * gauss(ctx.rng);
+        const uint16_t code = static_cast<uint16_t>(std::clamp(static_cast<int>(std::lround(value)), 0, 1023));
+        if (!(dut_cycle >= stuck_from[i] && dut_cycle < stuck_to[i])) held[i] = code;
+        s.sense_code[i] = held[i];
+        s.sense_valid[i] = true;
+      }
+      ++samples;
+    });
+  }
+};
+
+}  // namespace wk

@@ -124,3 +124,71 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
   ctx.check(reduction >= 6.0, "damping lowered the ripple by %.2f dB, below 6 dB", reduction);
   ctx.check(cut <= 15.0, "damping cut delivered activity by %.1f%%, above 15%%", cut);
 }
+
+WK_SCENARIO(resonance_plant, "PDN impedance at DC and at the resonance, and the core model's throttle and backlog", 1000) {
+  using namespace wk;
+  for (const double q : {3.0, 6.0, 10.0}) {
+    PdnSettings settings;
+    settings.f_res = 37.5e6;
+    settings.q = q;
+    Pdn pdn;
+    pdn.configure(settings);
+
+    // Check the DC droop of a steady current
+    double out = 0.0;
+    for (int n = 0; n < 20000; ++n) out = pdn.step(100.0);
+    ctx.check(std::fabs(out - 100.0 * settings.r_ohms) < 1e-9, "Q %.0f: DC droop %g V for 100 A, expected %g", q,
+              out, 100.0 * settings.r_ohms);
+
+    // Check the gain at the resonance against the continuous impedance
+    pdn.clear_state();
+    RippleMeter meter(settings.f_res);
+    for (int n = 0; n < 64000; ++n) {
+      out = pdn.step(std::sin(2.0 * M_PI * settings.f_res * n / kClockHz));
+      if (n >= 32000) meter.add(out);
+    }
+    const double gain = meter.tone_amplitude();
+    ctx.info("Q %.0f: |Z| at %.1f MHz %.4f mOhm, continuous %.4f mOhm, DC %.4f mOhm", q, settings.f_res / 1e6,
+             gain * 1e3, pdn.peak_impedance() * 1e3, pdn.impedance(0.0) * 1e3);
+    ctx.check(std::fabs(gain / pdn.peak_impedance() - 1.0) < 0.01, "Q %.0f: resonance gain off by %.2f%%", q,
+              100.0 * (gain / pdn.peak_impedance() - 1.0));
+  }
+
+  // Check delivered activity under each throttle level, with and without the backlog
+  for (const double backlog : {0.0, 8.0}) {
+    for (int level = 0; level < 4; ++level) {
+      CoreLoadSettings settings;
+      settings.loop_hz = 37.5e6;
+      settings.high = 1.0;
+      settings.low = 0.5;
+      settings.backlog_cycles = backlog;
+      CoreLoad cores;
+      cores.configure(settings, 1);
+      std::vector<uint8_t> throttle(kNumCores, static_cast<uint8_t>(level));
+      std::vector<uint8_t> events(kNumCores, 0);
+      std::array<int, kNumDomains> ratio{};
+      std::array<double, kNumDomains> amps{};
+      double demanded = 0.0, delivered = 0.0, counted = 0.0;
+      for (int n = 0; n < 40000; ++n) {
+        cores.step(throttle, ratio, events, amps);
+        demanded += cores.demanded(0);
+        delivered += cores.delivered(0);
+        for (int k = 0; k < 4; ++k) counted += (events[0] >> (2 * k)) & 3;
+      }
+      const double share = delivered / demanded;
+      const double expected = std::min(1.0, CoreLoad::throttle_scale(level) / (backlog > 0.0 ? 0.75 : 1.0));
+      const double cap = CoreLoad::throttle_scale(level);
+      const double lost = (std::min(1.0, cap) + std::min(0.5, cap)) / 1.5;
+      ctx.info("backlog %.0f, throttle %d: delivered %.3f of demand", backlog, level, share);
+      ctx.check(std::fabs(counted / 12.0 - delivered) < 1.0, "event counts %.0f do not match delivered activity %.1f",
+                counted / 12.0, delivered);
+      if (backlog > 0.0) {
+        ctx.check(std::fabs(share - expected) < 0.01, "backlog %.0f throttle %d: share %.3f, expected %.3f", backlog,
+                  level, share, expected);
+      } else {
+        ctx.check(std::fabs(share - lost) < 0.01, "no backlog, throttle %d: share %.3f, expected %.3f", level, share,
+                  lost);
+      }
+    }
+  }
+}
