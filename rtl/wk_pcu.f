@@ -1,10 +1,11 @@
 wk_pkg.sv
-wk_regs_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
 wk_ram_sp.sv
 wk_cordic.sv
+wk_log2_table.sv
+wk_goertzel_mag.sv
 wk_timebase.sv
 wk_sense_site.sv
 wk_sense.sv
@@ -15,6 +16,12 @@ wk_alloc_tree.sv
 wk_alloc.sv
 wk_dvfs_seq.sv
 wk_dvfs.sv
-wk_regs_decode.sv
+wk_regs_sense.sv
+wk_regs_droop.sv
+wk_regs_alloc.sv
+wk_regs_dvfs.sv
 wk_regs.sv
 wk_pcu.sv
+wk_decim_coef.sv
+wk_decim_lane.sv
+wk_decim.sv
