@@ -1,4 +1,5 @@
 wk_pkg.sv
+wk_regs_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
@@ -16,12 +17,6 @@ wk_alloc_tree.sv
 wk_alloc.sv
 wk_dvfs_seq.sv
 wk_dvfs.sv
-wk_regs_sense.sv
-wk_regs_droop.sv
-wk_regs_alloc.sv
-wk_regs_dvfs.sv
+wk_regs_decode.sv
 wk_regs.sv
 wk_pcu.sv
-wk_decim_coef.sv
-wk_decim_lane.sv
-wk_decim.sv
