@@ -392,14 +392,23 @@ Blocks
 
 A block is ``N = 2**BLOCK_LOG`` consecutive decimated samples, ``BLOCK_LOG``
 from 6 to 12 (64 to 4,096 samples). Blocks follow one another without gaps.
-The block boundary is the edge that takes the ``N``-th sample of a block. With
-the window on, sample ``n`` of a block is multiplied by the Hann window value
-``sin(pi * n / N)**2`` before it reaches the bins. The wideband energy never
-uses the window.
+The block boundary is the edge that takes the ``N``-th sample of a block, that
+is the edge at the end of a cycle in which the decimator's strobe is high with
+the last sample. The first block after reset ends at the 1,024th decimated
+sample, and the first block after an apply starts with the next sample and has
+the new ``N``. ``BLOCK_COUNT`` increments at every boundary edge, and
+``o_boundary`` of ``wk_goertzel`` is high in the cycle after it.
 
-A block is valid unless it is the first block after reset, the first block
-after an apply that changed ``R``, or a block during which its site was in
-sensor fault for at least one sample.
+With the window on, sample ``n`` of a block (``n`` from 0) is multiplied by
+the window value ``h = round(32768 * sin(pi * n / N)**2)`` and the product is
+rounded to ``floor((x * h + 16384) / 32768)`` before it reaches the bins, so
+the window is exact to 1/65,536. The wideband energy never uses the window.
+
+A block of a site is valid unless it is the first block after reset, the first
+block after an apply that changed ``R``, or a block during which the site was
+in sensor fault (``FAULT_LIVE``) in at least one cycle. The cycles of a block
+are those from the edge after the previous boundary up to and including the
+cycle that ends with its own boundary edge.
 
 Bin power
 ~~~~~~~~~
@@ -434,118 +443,84 @@ shifts the phase of a steady tone and not its power.
 Results
 ~~~~~~~
 
-At each block boundary every bin's last two states are kept with the
-settings the block ran with, and its result is ready within 256 cycles of the
-boundary. A result carries the power word, the word ``W`` used, the settings
-tag of the block and an ``OK`` bit, which is set when the block was valid and
-the bin enabled. Disabled bins are still computed.
+At each boundary every bin's last two states are kept with the settings the
+block ran with (coefficient, word, ``N``, window, validity and settings tag),
+so the last block before an apply is converted with its own settings. The
+results of a block leave ``wk_goertzel`` one bin per cycle, bins in order from
+0, the same bin at every site (``o_res_valid``, ``o_res_bin``, ``o_res``). The
+wideband words of all sites follow in the next cycle (``o_wide_valid``). The
+results of every block leave in the same cycles relative to its boundary edge,
+all within 256 cycles of it, so those of one block always leave before any of
+the next.
+
+A result carries the power word, the word ``W`` the bin ran with, the settings
+tag of the block and an ``OK`` bit, which is set when the block was valid at
+the site and the bin's ``ENABLE`` was in force during the block. Disabled
+bins are still computed. The wideband word carries the tag and the block's
+validity. ``BIN_POWER`` and ``WIDE_POWER`` take a result at the edge at the end
+of the cycle in which it leaves and set their arrived bit.
 
 Settings and apply
 ~~~~~~~~~~~~~~~~~~
 
 The spectrum group (``SPEC_CTRL`` and every ``BIN_WORD``) is shadowed. Writing
-1 to ``COMMIT.SPECTRUM`` starts a coefficient pass over every bin and marks
-the group pending. The new settings take effect together at the first block
-boundary that is at least ``L_APPLY = NUM_SITES * NUM_BINS + 40`` cycles after
-the edge of the commit write. That boundary is the apply. The settings tag, 0
-after reset, increments by one at every apply, and every block from the apply
-on runs with the new settings and the new tag. The block that ends at the
-apply edge keeps its own settings and tag.
+1 to ``COMMIT.SPECTRUM`` starts a coefficient pass over every bin, one bin per
+cycle, and marks the group pending from the commit edge on. The new settings
+take effect together at the first boundary edge that comes at least
+``L_APPLY = NUM_SITES * NUM_BINS + 40`` cycles after the edge of the commit
+write. That boundary is the apply. A boundary at the commit edge itself is
+never its apply. At the apply edge the ratio, block length, window, bin words,
+enables and coefficients in force change, the settings tag increments by one
+(modulo 256, 0 after reset), and the group stops pending, so from the next
+cycle ``SPEC_ACTIVE`` and ``SPEC_STATUS`` show the new values. Every block from
+the apply on runs with the new settings and the new tag, and the block that
+ends at the apply edge keeps its own settings and tag.
 
-While the group is pending, ``COMMIT.SPECTRUM`` reads 1 and a write to any
-spectrum-group register, or a second commit, completes with ``PSLVERR`` and
-changes nothing.
+An apply that changes ``R`` drives ``o_decim_restart`` high in the cycle after
+the apply edge with the new ratio on ``o_decim_ratio``, and the decimator
+restarts in that cycle. An apply that leaves ``R`` as it was does not restart
+it. The ratio in force is 4 after reset.
 
-Damping
--------
+While the group is pending, ``COMMIT.SPECTRUM`` and ``SPEC_STATUS[0]`` read 1,
+and a write to any spectrum-group register, or a second commit, completes with
+``PSLVERR`` and changes nothing.
 
-Every core has two token buckets in current units, a main bucket and a peak
-bucket. Each cycle's current estimate of the core (see `Telemetry`_) is taken
-from both. A core whose buckets cannot cover its current asks for a throttle
-pulse of level 1, and the pulse is started after a pseudo-random delay and
-lasts a pseudo-random length, so that the pulses of different cores do not
-line up. The buckets measure the core's current against the envelope
-``min(M + p * t, b + r * t)`` over any ``t`` cycles, the token bucket with
-peak rate of "Quality-of-service in packet networks: basic mechanisms and
-directions", section 2.1.
-
-Parameter sets
-~~~~~~~~~~~~~~
-
-Every domain has two sets, normal (0) and tight (1), each with a main rate
-``r`` and depth ``b`` and a peak rate ``p`` and depth ``M``. Rates are 10-bit
-and depths 20-bit unsigned integers in current units. A domain is tight while
-any site whose ``SITE_MASK`` has the domain's bit set has its resonance flag
-set, and it then uses its tight set. Damping is enabled per domain in
-``DAMP_CTRL``.
-
-Bucket update
-~~~~~~~~~~~~~
-
-Let ``i`` be the current estimate of a core formed at edge ``n``. Its buckets
-are updated with it at edge ``n + 2``, using the set, the enable and the
-tight state as they are in the cycle before edge ``n + 1``. A register write
-that completes at edge ``w`` therefore applies to the estimates formed at
-edge ``w`` and later, and so does a site flag or mask change seen at edge
-``w``.
-
-Each bucket holds a 20-bit credit ``c``, 0 after reset. At every update of a
-bucket with rate ``rho`` and depth ``beta``, computed exactly:
-
-1. If the core's domain is disabled, ``c`` becomes ``beta`` and the bucket
-   covers ``i``.
-2. Otherwise let ``f = min(c + rho, beta)``. If ``f >= i``, the bucket covers
-   ``i`` and ``c`` becomes ``f - i``. If ``f < i``, it does not cover ``i`` and
-   ``c`` becomes 0.
-
-The main bucket uses ``r`` and ``b`` and the peak bucket ``p`` and ``M``.
-The core asks for a pulse at the update edge when either bucket does not
-cover ``i``. After every update each credit is at most the depth that update
-used, so a bucket never exceeds its depth. When a depth is lowered, or the
-domain changes set, the credit is kept and the next update brings it within
-the new depth.
-
-Pulses
-~~~~~~
-
-Every core has a pulse generator and a 16-bit LFSR ``v``. The LFSR of core
-``c`` is ``0xACE1 XOR (257 * c)`` after reset, and a step replaces ``v`` with
-``(v >> 1) | (t << 15)``, where ``t`` is bit 0 of ``v ^ (v >> 2) ^ (v >> 3) ^
-(v >> 5)`` (polynomial ``x**16 + x**14 + x**13 + x**11 + 1``, period
-65,535).
-
-A generator is idle after reset. A request at an edge ``e`` at which the
-generator is idle arms it. From the LFSR value before the step, the delay is
-``d = v[7:0] AND DELAY_SPREAD`` and the length is ``L = LENGTH + (v[15:8] AND
-LENGTH_SPREAD)``, and the LFSR steps at edge ``e``. If ``L`` is 0 the
-generator stays idle. Otherwise ``o_damp_pulse`` of the core is high in the
-``L`` cycles that follow edges ``e + d`` to ``e + d + L - 1``, and the
-generator is idle again from edge ``e + d + L + 1`` on. A request at any
-other edge is ignored and does not step the LFSR. ``o_core_throttle`` of the
-core is then at least 1 after edges ``e + d + 1`` to ``e + d + L``, as given
-in `Throttle and stretch`_.
-
-Requests that meet
-~~~~~~~~~~~~~~~~~~
+A sweep run by the detection unit takes one bin over. Each sweep load sets the
+bin's word, and its coefficient from the CORDIC, at the first boundary edge at
+least 40 cycles after the load, and that boundary counts as an apply, so the
+tag increments. A newer load before that boundary replaces the older one. When
+the sweep ends, the bin returns to the word and coefficient it was committed
+with, at the first boundary at which no commit is pending or at the apply of
+the pending commit, which again increments the tag. While a sweep holds the
+bin, a commit applies to every other bin and to the swept bin's ``ENABLE``,
+and the swept bin keeps the sweep word. The tag increments once at a boundary
+with more than one apply.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Outcome
-   * - A set register written while its domain uses that set
-     - The estimates formed at the write edge and later use the new value.
-   * - A depth lowered below the credit, or a change between the sets
-     - The credit is kept, and the next update leaves it at most the new
-       depth.
-   * - A request while the core's generator is armed or pulsing
-     - Ignored. The LFSR does not step.
-   * - Both buckets fail to cover in one update
-     - One request.
-   * - Damping disabled while a pulse is armed or running
-     - The pulse runs as armed. The buckets are full from the next update.
-   * - ``DAMP_PULSE`` written while a pulse is armed or running
-     - The pulse keeps its delay and length.
+   * - A write to ``SPEC_CTRL`` or ``BIN_WORD`` after a commit, before its
+       apply
+     - ``PSLVERR``, the shadow is unchanged.
+   * - A write whose setup cycle is the cycle after the apply edge
+     - Accepted. It changes the shadow only, and the next commit carries it.
+   * - ``COMMIT.SPECTRUM`` written at a boundary edge
+     - That boundary is not the apply. The wait counts from that edge.
+   * - ``COMMIT.SPECTRUM`` written while a sweep load is waiting
+     - Both apply at their own boundaries, or together at one boundary with
+       one tag increment. A load that meets the pass takes the CORDIC first,
+       and the apply timing is unchanged.
+   * - A read of ``BIN_POWER``, ``WIDE_POWER``, ``SPEC_STATUS``,
+       ``SPEC_ACTIVE`` or ``BLOCK_COUNT`` whose first access cycle ends at the
+       edge that changes it
+     - It returns the value held before that edge.
+   * - A commit whose ``SPEC_CTRL`` keeps ``R``
+     - No restart, and the first block after the apply is valid.
+   * - A sensor fault in the cycle that ends with a boundary edge
+     - The block that ends there is invalid at that site. The next block is
+       not affected by that cycle.
 
 Telemetry
 ---------
