@@ -1,0 +1,306 @@
+// Telemetry period work
+
+module wk_telem_period
+  import wk_pkg::*;
+  import wk_telem_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Closed period
+    input logic                                                  i_start,
+    input domain_energy_t [ NUM_DOMAINS-1:0]                     i_raw,
+    input logic           [ NUM_DOMAINS-1:0][ENERGY_SCALE_W-1:0] i_scale,
+    input logic           [NUM_AVERAGES-1:0][  WINDOW_SEL_W-1:0] i_window,
+
+    // Results, changed together at the last step
+    output logic           [PACKAGE_ENERGY_W-1:0] o_package_energy,
+    output avg_t                                  o_power_short,
+    output avg_t                                  o_power_long,
+    output avg_t                                  o_current_avg,
+    output logic           [ PERIOD_ENERGY_W-1:0] o_period_energy,
+    output logic           [ PERIOD_ENERGY_W-1:0] o_period_current,
+    output domain_energy_t [     NUM_DOMAINS-1:0] o_domain_energy,
+    output logic           [                31:0] o_periods,
+    output logic                                  o_done
+);
+
+  // Step plan: scale products issued in steps 0 to 7 and summed in 3 to 10,
+  // differences in 11, average products issued in 12 to 17, each average's
+  // state updated two steps after its second product, results at step 39
+  localparam int STEP_W = 6;
+  localparam int MUL_A_W = 24;
+  localparam int MUL_B_W = 16;
+  localparam int MUL_P_W = MUL_A_W + MUL_B_W;
+  localparam int MUL_LATENCY = 3;
+  localparam int SCALE_SHIFT = 12;
+  localparam int CURRENT_SHIFT = 4;
+  localparam int INPUT_W = AVG_STATE_W - AVG_FRAC;
+  localparam int FULL_W = AVG_STATE_W + MUL_B_W;
+  localparam int SUM_W = DOMAIN_ENERGY_W + 3;
+  localparam logic [STEP_W-1:0] STEP_SCALE_LAST = STEP_W'(NUM_DOMAINS - 1);
+  localparam logic [STEP_W-1:0] STEP_SUM_FIRST = STEP_W'(MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_SUM_LAST = STEP_W'(NUM_DOMAINS - 1 + MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_DIFF = STEP_W'(NUM_DOMAINS + MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_AVG_FIRST = STEP_DIFF + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_AVG_LAST = STEP_AVG_FIRST + STEP_W'(2 * NUM_AVERAGES - 1);
+  localparam logic [STEP_W-1:0] STEP_LOW_FIRST = STEP_AVG_FIRST + STEP_W'(MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_LOW_LAST = STEP_AVG_LAST + STEP_W'(MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(39);
+
+  logic           [          STEP_W-1:0]                  step_r;
+  logic           [          STEP_W-1:0]                  step;
+  logic                                                   running;
+
+  logic           [         MUL_A_W-1:0]                  mul_a;
+  logic           [         MUL_B_W-1:0]                  mul_b;
+  logic           [         MUL_P_W-1:0]                  product;
+
+  logic           [ PERIOD_ENERGY_W-1:0]                  energy_sum_r;
+  logic           [           SUM_W-1:0]                  raw_sum_r;
+  logic           [         INPUT_W-1:0]                  period_current;
+  logic           [   PERIOD_ENERGY_W:0]                  energy_low_r;
+
+  logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] state_r;
+  logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] magnitude_r;
+  logic           [    NUM_AVERAGES-1:0]                  negative_r;
+  logic           [    NUM_AVERAGES-1:0][    MUL_B_W-1:0] coef;
+  logic           [    NUM_AVERAGES-1:0][            4:0] shift;
+
+  logic           [         MUL_P_W-1:0]                  low_product_r;
+  logic           [          FULL_W-1:0]                  full_r;
+  logic           [                 1:0]                  full_index_r;
+  logic                                                   full_valid_r;
+  logic           [     AVG_STATE_W-1:0]                  delta_r;
+  logic           [                 1:0]                  delta_index_r;
+  logic                                                   delta_valid_r;
+
+  logic           [PACKAGE_ENERGY_W-1:0]                  package_energy_r;
+  logic           [    NUM_AVERAGES-1:0][      AVG_W-1:0] average_r;
+  logic           [ PERIOD_ENERGY_W-1:0]                  period_energy_r;
+  logic           [ PERIOD_ENERGY_W-1:0]                  period_current_r;
+  domain_energy_t [     NUM_DOMAINS-1:0]                  domain_energy_r;
+  logic           [                31:0]                  periods_r;
+  logic                                                   done_r;
+
+  // Step counter, 0 in the start cycle
+  assign step    = step_r;
+  assign running = i_start || (step_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+    end else if (running && (step_r != STEP_LAST)) begin
+      step_r <= step_r + 1'b1;
+    end else begin
+      step_r <= '0;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Shared multiplier
+
+  for (genvar average = 0; average < NUM_AVERAGES; average++) begin : g_coef
+    wk_avg_coef u_coef (
+        .i_window(i_window[average]),
+        .o_coef  (coef[average]),
+        .o_shift (shift[average])
+    );
+  end
+
+  // Choose the operands of each step
+  always_comb begin
+    logic [2:0] offset;
+    logic [1:0] index;
+    mul_a  = '0;
+    mul_b  = '0;
+    offset = 3'(step - STEP_AVG_FIRST);
+    index  = offset[2:1];
+    if (running && (step <= STEP_SCALE_LAST)) begin
+      mul_a = MUL_A_W'(i_raw[step[2:0]]);
+      mul_b = i_scale[step[2:0]];
+    end else if ((step >= STEP_AVG_FIRST) && (step <= STEP_AVG_LAST)) begin
+      mul_a = offset[0] ? MUL_A_W'(magnitude_r[index][AVG_STATE_W-1:MUL_A_W]) :
+          magnitude_r[index][MUL_A_W-1:0];
+      mul_b = coef[index];
+    end
+  end
+
+  wk_telem_mul #(
+      .A_W(MUL_A_W),
+      .B_W(MUL_B_W)
+  ) u_mul (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
+      .o_product(product)
+  );
+
+  // ------------------------------------------------------------------
+  // Period energy and current
+
+  assign period_current = INPUT_W'(raw_sum_r >> CURRENT_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      energy_sum_r <= '0;
+      raw_sum_r    <= '0;
+      energy_low_r <= '0;
+    end else begin
+      // Sum the raw energies for the current
+      if (i_start) begin
+        raw_sum_r <= SUM_W'(i_raw[0]);
+      end else if (step <= STEP_SCALE_LAST && step != '0) begin
+        raw_sum_r <= raw_sum_r + SUM_W'(i_raw[step[2:0]]);
+      end
+
+      // Sum the scaled domain energies
+      if (step == STEP_SUM_FIRST) begin
+        energy_sum_r <= PERIOD_ENERGY_W'(product >> SCALE_SHIFT);
+      end else if ((step > STEP_SUM_FIRST) && (step <= STEP_SUM_LAST)) begin
+        energy_sum_r <= energy_sum_r + PERIOD_ENERGY_W'(product >> SCALE_SHIFT);
+      end
+
+      // Add the low word to the package energy ahead of the result step
+      if (step == STEP_DIFF) begin
+        energy_low_r <= {1'b0, package_energy_r[PERIOD_ENERGY_W-1:0]} + {1'b0, energy_sum_r};
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Running averages
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= '0;
+      magnitude_r   <= '0;
+      negative_r    <= '0;
+      low_product_r <= '0;
+      full_r        <= '0;
+      full_index_r  <= '0;
+      full_valid_r  <= 1'b0;
+      delta_r       <= '0;
+      delta_index_r <= '0;
+      delta_valid_r <= 1'b0;
+    end else begin
+      // Form |D| and its sign, both ways round to keep one adder on the path
+      if (step == STEP_DIFF) begin
+        for (int average = 0; average < NUM_AVERAGES; average++) begin
+          logic [AVG_STATE_W-1:0] target;
+          logic [  AVG_STATE_W:0] up;
+          logic [AVG_STATE_W-1:0] down;
+          target = (average == AVG_CURRENT) ? {period_current, AVG_FRAC'(0)} :
+              {energy_sum_r[INPUT_W-1:0], AVG_FRAC'(0)};
+          up = {1'b0, target} - {1'b0, state_r[average]};
+          down = state_r[average] - target;
+          negative_r[average]  <= up[AVG_STATE_W];
+          magnitude_r[average] <= up[AVG_STATE_W] ? down : up[AVG_STATE_W-1:0];
+        end
+      end
+
+      // Join the two partial products of an average
+      full_valid_r <= 1'b0;
+      if ((step >= STEP_LOW_FIRST) && (step <= STEP_LOW_LAST)) begin
+        if (((step - STEP_LOW_FIRST) & STEP_W'(1)) == '0) begin
+          low_product_r <= product;
+        end else begin
+          full_r       <= FULL_W'({product, MUL_A_W'(0)}) + FULL_W'(low_product_r);
+          full_index_r <= 2'((step - STEP_LOW_FIRST) >> 1);
+          full_valid_r <= 1'b1;
+        end
+      end
+
+      // Scale by the window shift
+      delta_valid_r <= full_valid_r;
+      if (full_valid_r) begin
+        delta_r       <= AVG_STATE_W'(full_r >> (MUL_B_W + int'(shift[full_index_r])));
+        delta_index_r <= full_index_r;
+      end
+
+      // Step the state toward its input
+      if (delta_valid_r) begin
+        if (negative_r[delta_index_r]) begin
+          state_r[delta_index_r] <= state_r[delta_index_r] - delta_r;
+        end else begin
+          state_r[delta_index_r] <= state_r[delta_index_r] + delta_r;
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Results
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      package_energy_r <= '0;
+      average_r        <= '0;
+      period_energy_r  <= '0;
+      period_current_r <= '0;
+      domain_energy_r  <= '0;
+      periods_r        <= '0;
+      done_r           <= 1'b0;
+    end else begin
+      done_r <= 1'b0;
+      if (step == STEP_LAST) begin
+        package_energy_r <= {
+          package_energy_r[PACKAGE_ENERGY_W-1:PERIOD_ENERGY_W] + PERIOD_ENERGY_W'(energy_low_r[PERIOD_ENERGY_W]),
+          energy_low_r[PERIOD_ENERGY_W-1:0]
+        };
+        for (int average = 0; average < NUM_AVERAGES; average++) begin
+          average_r[average] <= AVG_W'(state_r[average][AVG_STATE_W-1:AVG_FRAC]);
+        end
+        period_energy_r  <= energy_sum_r;
+        period_current_r <= PERIOD_ENERGY_W'(period_current);
+        domain_energy_r  <= i_raw;
+        periods_r        <= periods_r + 1'b1;
+        done_r           <= 1'b1;
+      end
+    end
+  end
+
+  assign o_package_energy = package_energy_r;
+  assign o_power_short    = average_r[AVG_SHORT];
+  assign o_power_long     = average_r[AVG_LONG];
+  assign o_current_avg    = average_r[AVG_CURRENT];
+  assign o_period_energy  = period_energy_r;
+  assign o_period_current = period_current_r;
+  assign o_domain_energy  = domain_energy_r;
+  assign o_periods        = periods_r;
+  assign o_done           = done_r;
+
+  // ------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  // A new period never starts while the last one is in work
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (step_r == '0);
+  endproperty
+  a_start_idle :
+  assert property (p_start_idle);
+
+  // The period energy stays within its input width
+  property p_energy_width;
+    @(posedge i_clk) disable iff (!i_rst_n) energy_sum_r[PERIOD_ENERGY_W-1:INPUT_W] == '0;
+  endproperty
+  a_energy_width :
+  assert property (p_energy_width);
+
+  // An average step never passes its input
+  property p_delta_bound;
+    @(posedge i_clk) disable iff (!i_rst_n) delta_valid_r |-> (delta_r <= magnitude_r[delta_index_r]);
+  endproperty
+  a_delta_bound :
+  assert property (p_delta_bound);
+
+  property p_done_single;
+    @(posedge i_clk) disable iff (!i_rst_n) done_r |=> !done_r;
+  endproperty
+  a_done_single :
+  assert property (p_done_single);
+`endif
+
+endmodule
