@@ -1,0 +1,259 @@
+// Power and current capping
+
+module wk_cap
+  import wk_pkg::*;
+  import wk_cap_pkg::*;
+(
+    input logic i_clk,
+    input logic i_rst_n,
+
+    // Averages of the closed period
+    input logic             i_start,
+    input logic [AVG_W-1:0] i_power_short,
+    input logic [AVG_W-1:0] i_power_long,
+    input logic [AVG_W-1:0] i_current_avg,
+
+    // Trip, ceiling and settings, all registered at their source
+    input logic     i_trip,
+    input budget_t  i_ceiling,
+    input cap_cfg_t i_cfg,
+
+    output budget_t                     o_budget,
+    output logic                        o_done,
+    output binding_e                    o_binding,
+    output logic                        o_limit_event,
+    output budget_t  [NUM_LIMITERS-1:0] o_outputs,
+    output budget_t  [NUM_LIMITERS-1:0] o_integral
+);
+
+  // Step plan: errors at step 0, gain products issued in steps 1 to 6 (KP
+  // then KI of each limiter), outputs published at step 32 and integrators
+  // rewritten at step 33, which puts both at fixed edges after the strobe
+  localparam int STEP_W = 6;
+  localparam int MUL_LATENCY = 3;
+  localparam logic [STEP_W-1:0] STEP_ISSUE_FIRST = STEP_W'(1);
+  localparam logic [STEP_W-1:0] STEP_ISSUE_LAST = STEP_W'(2 * NUM_LIMITERS);
+  localparam logic [STEP_W-1:0] STEP_TAKE_FIRST = STEP_ISSUE_FIRST + STEP_W'(MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_TAKE_LAST = STEP_ISSUE_LAST + STEP_W'(MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_PUBLISH = STEP_W'(32);
+  localparam logic [STEP_W-1:0] STEP_WINDUP = STEP_W'(33);
+
+  logic     [      STEP_W-1:0]              step_r;
+  logic                                     running;
+
+  logic     [NUM_LIMITERS-1:0][  AVG_W-1:0] average;
+  logic     [NUM_LIMITERS-1:0][ERROR_W-1:0] error;
+  logic     [NUM_LIMITERS-1:0]              take_p;
+  logic     [NUM_LIMITERS-1:0]              take_k;
+  logic     [NUM_LIMITERS-1:0]              binding_lane;
+  budget_t  [NUM_LIMITERS-1:0]              outputs;
+
+  logic     [     ERROR_W-1:0]              mul_a;
+  logic     [      GAIN_W-1:0]              mul_b;
+  logic     [            39:0]              product;
+
+  budget_t                                  budget;
+  binding_e                                 binding;
+  binding_e                                 binding_r;
+  logic                                     limit_event_r;
+  logic                                     done_r;
+
+  assign average[0] = i_power_short;
+  assign average[1] = i_power_long;
+  assign average[2] = i_current_avg;
+
+  // Step counter, 0 in the start cycle
+  assign running = i_start || (step_r != '0);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      step_r <= '0;
+    end else if (running && (step_r != STEP_WINDUP)) begin
+      step_r <= step_r + 1'b1;
+    end else begin
+      step_r <= '0;
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Shared multiplier
+
+  always_comb begin
+    logic [STEP_W-1:0] offset;
+    offset = step_r - STEP_ISSUE_FIRST;
+    mul_a  = '0;
+    mul_b  = '0;
+    if ((step_r >= STEP_ISSUE_FIRST) && (step_r <= STEP_ISSUE_LAST)) begin
+      for (int lane = 0; lane < NUM_LIMITERS; lane++) begin
+        if (offset[STEP_W-1:1] == (STEP_W - 1)'(lane)) begin
+          mul_a = error[lane];
+          mul_b = offset[0] ? i_cfg.limiter[lane].ki : i_cfg.limiter[lane].kp;
+        end
+      end
+    end
+  end
+
+  wk_telem_mul #(
+      .A_W(ERROR_W),
+      .B_W(GAIN_W)
+  ) u_mul (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_a      (mul_a),
+      .i_b      (mul_b),
+      .o_product(product)
+  );
+
+  // Route each product to its lane
+  always_comb begin
+    logic [STEP_W-1:0] offset;
+    offset = step_r - STEP_TAKE_FIRST;
+    take_p = '0;
+    take_k = '0;
+    if ((step_r >= STEP_TAKE_FIRST) && (step_r <= STEP_TAKE_LAST)) begin
+      for (int lane = 0; lane < NUM_LIMITERS; lane++) begin
+        if (offset[STEP_W-1:1] == (STEP_W - 1)'(lane)) begin
+          take_p[lane] = !offset[0];
+          take_k[lane] = offset[0];
+        end
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Limiter lanes
+
+  for (genvar lane = 0; lane < NUM_LIMITERS; lane++) begin : g_lane
+    assign binding_lane[lane] = (binding == binding_e'(lane + 1));
+
+    wk_cap_pi u_pi (
+        .i_clk     (i_clk),
+        .i_rst_n   (i_rst_n),
+        .i_capture (i_start),
+        .i_take_p  (take_p[lane]),
+        .i_take_k  (take_k[lane]),
+        .i_publish (step_r == STEP_PUBLISH),
+        .i_windup  (step_r == STEP_WINDUP),
+        .i_average (average[lane]),
+        .i_limit   (i_cfg.limiter[lane].limit),
+        .i_ki_shift(i_cfg.limiter[lane].ki_shift),
+        .i_product (product),
+        .i_binding (binding_lane[lane]),
+        .i_budget  (budget),
+        .i_ceiling (i_ceiling),
+        .o_error   (error[lane]),
+        .o_output  (outputs[lane]),
+        .o_integral(o_integral[lane])
+    );
+  end
+
+  assign o_outputs = outputs;
+
+  // ------------------------------------------------------------------
+  // Budget from registered values only, as a two-level tree; ties go to the
+  // ceiling and then to the lower-numbered limiter
+
+  always_comb begin
+    budget_t  left;
+    binding_e left_binding;
+    budget_t  right;
+    binding_e right_binding;
+    logic     right_valid;
+    budget_t  emergency;
+
+    left         = i_ceiling;
+    left_binding = BIND_CEILING;
+    if (i_cfg.limiter[0].enable && (outputs[0] < i_ceiling)) begin
+      left         = outputs[0];
+      left_binding = BIND_SHORT;
+    end
+
+    right_valid   = i_cfg.limiter[1].enable || i_cfg.limiter[2].enable;
+    right         = outputs[1];
+    right_binding = BIND_LONG;
+    if (!i_cfg.limiter[1].enable || (i_cfg.limiter[2].enable && (outputs[2] < outputs[1]))) begin
+      right         = outputs[2];
+      right_binding = BIND_CURRENT;
+    end
+
+    emergency = (i_cfg.emergency < i_ceiling) ? i_cfg.emergency : i_ceiling;
+
+    if (i_trip) begin
+      budget  = emergency;
+      binding = BIND_THERMAL;
+    end else if (right_valid && (right < left)) begin
+      budget  = right;
+      binding = right_binding;
+    end else begin
+      budget  = left;
+      binding = left_binding;
+    end
+  end
+
+  assign o_budget = budget;
+
+  // Binding register and its change event
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      binding_r     <= BIND_CEILING;
+      limit_event_r <= 1'b0;
+      done_r        <= 1'b0;
+    end else begin
+      binding_r     <= binding;
+      limit_event_r <= binding != binding_r;
+      done_r        <= step_r == STEP_PUBLISH;
+    end
+  end
+
+  assign o_binding     = binding_r;
+  assign o_limit_event = limit_event_r;
+  assign o_done        = done_r;
+
+  // ------------------------------------------------------------------
+  // Assertions
+
+`ifndef SYNTHESIS
+  // The budget never exceeds the ceiling
+  property p_budget_ceiling;
+    @(posedge i_clk) disable iff (!i_rst_n) budget <= i_ceiling;
+  endproperty
+  a_budget_ceiling :
+  assert property (p_budget_ceiling);
+
+  // No enabled limiter is below the budget outside a trip
+  property p_budget_lowest;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_trip |-> (
+        (!i_cfg.limiter[0].enable || budget <= outputs[0]) &&
+        (!i_cfg.limiter[1].enable || budget <= outputs[1]) &&
+        (!i_cfg.limiter[2].enable || budget <= outputs[2]));
+  endproperty
+  a_budget_lowest :
+  assert property (p_budget_lowest);
+
+  // A trip holds the emergency level
+  property p_trip_emergency;
+    @(posedge i_clk) disable iff (!i_rst_n) i_trip |-> (budget <= i_cfg.emergency) && (binding == BIND_THERMAL);
+  endproperty
+  a_trip_emergency :
+  assert property (p_trip_emergency);
+
+  // A new period never starts while the last is in work
+  property p_start_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> (step_r == '0);
+  endproperty
+  a_start_idle :
+  assert property (p_start_idle);
+
+  // A limit event marks each change of the binding input
+  property p_limit_event;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (limit_event_r == (binding_r != $past(
+        binding_r
+    )));
+  endproperty
+  a_limit_event :
+  assert property (p_limit_event);
+`endif
+
+endmodule
