@@ -522,6 +522,97 @@ with more than one apply.
      - The block that ends there is invalid at that site. The next block is
        not affected by that cycle.
 
+Damping
+-------
+
+Every core has two token buckets in current units, a main bucket and a peak
+bucket. Each cycle's current estimate of the core (see `Telemetry`_) is taken
+from both. A core whose buckets cannot cover its current asks for a throttle
+pulse of level 1, and the pulse is started after a pseudo-random delay and
+lasts a pseudo-random length, so that the pulses of different cores do not
+line up. The buckets measure the core's current against the envelope
+``min(M + p * t, b + r * t)`` over any ``t`` cycles, the token bucket with
+peak rate of "Quality-of-service in packet networks: basic mechanisms and
+directions", section 2.1.
+
+Parameter sets
+~~~~~~~~~~~~~~
+
+Every domain has two sets, normal (0) and tight (1), each with a main rate
+``r`` and depth ``b`` and a peak rate ``p`` and depth ``M``. Rates are 10-bit
+and depths 20-bit unsigned integers in current units. A domain is tight while
+any site whose ``SITE_MASK`` has the domain's bit set has its resonance flag
+set, and it then uses its tight set. Damping is enabled per domain in
+``DAMP_CTRL``.
+
+Bucket update
+~~~~~~~~~~~~~
+
+Let ``i`` be the current estimate of a core formed at edge ``n``. Its buckets
+are updated with it at edge ``n + 2``, using the set, the enable and the
+tight state as they are in the cycle before edge ``n + 1``. A register write
+that completes at edge ``w`` therefore applies to the estimates formed at
+edge ``w`` and later, and so does a site flag or mask change seen at edge
+``w``.
+
+Each bucket holds a 20-bit credit ``c``, 0 after reset. At every update of a
+bucket with rate ``rho`` and depth ``beta``, computed exactly:
+
+1. If the core's domain is disabled, ``c`` becomes ``beta`` and the bucket
+   covers ``i``.
+2. Otherwise let ``f = min(c + rho, beta)``. If ``f >= i``, the bucket covers
+   ``i`` and ``c`` becomes ``f - i``. If ``f < i``, it does not cover ``i`` and
+   ``c`` becomes 0.
+
+The main bucket uses ``r`` and ``b`` and the peak bucket ``p`` and ``M``.
+The core asks for a pulse at the update edge when either bucket does not
+cover ``i``. After every update each credit is at most the depth that update
+used, so a bucket never exceeds its depth. When a depth is lowered, or the
+domain changes set, the credit is kept and the next update brings it within
+the new depth.
+
+Pulses
+~~~~~~
+
+Every core has a pulse generator and a 16-bit LFSR ``v``. The LFSR of core
+``c`` is ``0xACE1 XOR (257 * c)`` after reset, and a step replaces ``v`` with
+``(v >> 1) | (t << 15)``, where ``t`` is bit 0 of ``v ^ (v >> 2) ^ (v >> 3) ^
+(v >> 5)`` (polynomial ``x**16 + x**14 + x**13 + x**11 + 1``, period
+65,535).
+
+A generator is idle after reset. A request at an edge ``e`` at which the
+generator is idle arms it. From the LFSR value before the step, the delay is
+``d = v[7:0] AND DELAY_SPREAD`` and the length is ``L = LENGTH + (v[15:8] AND
+LENGTH_SPREAD)``, and the LFSR steps at edge ``e``. If ``L`` is 0 the
+generator stays idle. Otherwise ``o_damp_pulse`` of the core is high in the
+``L`` cycles that follow edges ``e + d`` to ``e + d + L - 1``, and the
+generator is idle again from edge ``e + d + L + 1`` on. A request at any
+other edge is ignored and does not step the LFSR. ``o_core_throttle`` of the
+core is then at least 1 after edges ``e + d + 1`` to ``e + d + L``, as given
+in `Throttle and stretch`_.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A set register written while its domain uses that set
+     - The estimates formed at the write edge and later use the new value.
+   * - A depth lowered below the credit, or a change between the sets
+     - The credit is kept, and the next update leaves it at most the new
+       depth.
+   * - A request while the core's generator is armed or pulsing
+     - Ignored. The LFSR does not step.
+   * - Both buckets fail to cover in one update
+     - One request.
+   * - Damping disabled while a pulse is armed or running
+     - The pulse runs as armed. The buckets are full from the next update.
+   * - ``DAMP_PULSE`` written while a pulse is armed or running
+     - The pulse keeps its delay and length.
+
 Telemetry
 ---------
 
