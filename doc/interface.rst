@@ -925,8 +925,7 @@ allocation pass that starts in the next cycle. A new limiter output, from edge
 ``CAP_STATUS`` shows the budget and binding input of the cycle the read
 samples. When the binding input changes, a limit event is raised in the cycle
 after the change. It sets the ``LIMIT`` interrupt status and is logged as an
-``EVENT_LIMIT`` entry whose index is the new binding input and whose data is
-0.
+``EVENT_LIMIT`` entry with index 0 and the new binding input as its data.
 
 Anti-windup
 ~~~~~~~~~~~
@@ -1803,15 +1802,17 @@ core, domain or level.
      - ``i_core_events``, ``i_domain_temp``, ``i_therm_trip``,
        ``i_period_strobe``, ``i_domain_level``, ``i_vf``, ``i_cfg``
      - ``o_core_current``, ``o_package_energy``, ``o_power_short``,
-       ``o_power_long``, ``o_current_avg``, ``o_done``, ``o_trip``,
-       ``o_domain_hot``, ``o_therm_event``
+       ``o_power_long``, ``o_current_avg``, ``o_period_energy``,
+       ``o_period_current``, ``o_domain_energy``, ``o_periods``, ``o_done``,
+       ``o_trip``, ``o_domain_hot``, ``o_therm_event``
    * - ``wk_damp``
      - ``i_core_current``, ``i_site_flag``, ``i_site_mask``, ``i_cfg``
      - ``o_damp_pulse``, ``o_tight``
    * - ``wk_cap``
      - ``i_start``, ``i_power_short``, ``i_power_long``, ``i_current_avg``,
        ``i_trip``, ``i_ceiling``, ``i_cfg``
-     - ``o_budget``, ``o_done``, ``o_binding``, ``o_limit_event``
+     - ``o_budget``, ``o_done``, ``o_binding``, ``o_limit_event``,
+       ``o_outputs``, ``o_integral``
    * - ``wk_regs``
      - APB, ``i_period_strobe``, ``i_timestamp``, ``i_therm_trip``, status
        and event inputs of every unit
