@@ -1,5 +1,4 @@
 wk_pkg.sv
-wk_regs_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
@@ -17,6 +16,9 @@ wk_alloc_tree.sv
 wk_alloc.sv
 wk_dvfs_seq.sv
 wk_dvfs.sv
-wk_regs_decode.sv
+wk_regs_sense.sv
+wk_regs_droop.sv
+wk_regs_alloc.sv
+wk_regs_dvfs.sv
 wk_regs.sv
 wk_pcu.sv

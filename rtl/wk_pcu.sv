@@ -113,6 +113,9 @@ module wk_pcu
   logic                [     COUNTER_W-1:0] stray_count;
   logic                                     stray_event;
 
+  // Spectrum
+  logic                                     spec_commit;
+
   // ------------------------------------------------------------------
   // Shared pieces
 
@@ -274,6 +277,12 @@ module wk_pcu
       .o_droop_cfg     (droop_cfg),
       .i_domain_level  (domain_level),
       .i_escalate      (escalate),
+      .o_spec_commit   (spec_commit),
+      .i_spec_pending  (1'b0),
+      .i_res_set       ('0),
+      .i_sweep_done    (1'b0),
+      .i_therm_event   (1'b0),
+      .i_limit_event   (1'b0),
       .o_budget_ceil   (budget_ceil),
       .o_boost_quantum (boost_quantum),
       .o_core_min      (core_min),

@@ -18,3 +18,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'alloc_busy'*"
 
 // Stray responses are counted inside the sequencers, and the event log that takes this pulse is not built
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'stray_event'*"
+
+// The spectrum commit pulse goes to the Goertzel bank, which is not wired in yet
+lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'spec_commit'*"
+
+// Region blocks take the whole bus offset and write word, and each uses only the bits of its own fields
+lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_offset'*"
+lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_wdata'*"
