@@ -22,6 +22,9 @@ constexpr uint8_t kIrqSenseFault = 1u << 0;
 constexpr uint8_t kIrqDvfsFault = 1u << 1;
 constexpr uint8_t kIrqDroopEscalate = 1u << 2;
 constexpr uint8_t kIrqPeriod = 1u << 3;
+constexpr uint16_t kIrqThermal = 1u << 6;
+constexpr uint16_t kIrqLimit = 1u << 7;
+constexpr uint16_t kIrqMask = 0x7FF;
 
 // Fault causes
 constexpr uint8_t kCauseAccept[2] = {1, 4};
@@ -121,6 +124,10 @@ void Model::reset_state() {
   vf_pending_ = false;
   stray_sum_ = stray_any_ = 0;
   dvfs_.fill(Sequencer());
+  telem_.reset();
+  cap_.reset();
+  binding_ = 0;
+  limit_due_ = false;
 
   apb_ = Apb::kIdle;
   apb_error_ = false;
@@ -352,7 +359,7 @@ void Model::compare_outputs(const PortSample& s) {
       // The read shows the state of its first access cycle, two edges back
       if (r.alternative_is_pass && pass_.pending) commit_pass(edge_ - 3, false, s.cycle);
       if (r.alternative_is_period) {
-        irq_status_ = static_cast<uint8_t>((irq_status_ & ~kIrqPeriod) | (r.alternative & kIrqPeriod));
+        irq_status_ = static_cast<uint16_t>((irq_status_ & ~kIrqPeriod) | (r.alternative & kIrqPeriod));
         period_unsure_ = false;
         irq_out_ = (irq_status_ & irq_enable_) != 0;
       }
@@ -365,7 +372,7 @@ void Model::compare_outputs(const PortSample& s) {
 
   // Interrupt, settling an open PERIOD bit when it decides the level
   if (period_unsure_ && (irq_enable_ & kIrqPeriod) && (irq_status_ & irq_enable_ & ~kIrqPeriod) == 0) {
-    irq_status_ = static_cast<uint8_t>((irq_status_ & ~kIrqPeriod) | (s.irq ? kIrqPeriod : 0));
+    irq_status_ = static_cast<uint16_t>((irq_status_ & ~kIrqPeriod) | (s.irq ? kIrqPeriod : 0));
     irq_out_ = s.irq;
     period_unsure_ = false;
   }
@@ -388,6 +395,9 @@ void Model::step(const PortSample& s) {
   stray_events_ = 0;
   if (period_due_) irq_events_ |= kIrqPeriod;
   period_due_ = false;
+  if (telem_.thermal_event()) irq_events_ |= kIrqThermal;
+  if (limit_due_) irq_events_ |= kIrqLimit;
+  limit_due_ = false;
 
   // APB response from the state before the edge
   step_apb(s);
@@ -408,6 +418,9 @@ void Model::step(const PortSample& s) {
   // Start a pass in the cycle after the strobe
   if (timestamp_ != 0 && timestamp_ % kPeriod == 0) start_pass(s);
 
+  // Telemetry and capping, before the apply at a strobe edge
+  step_power(s);
+
   // Apply the shadowed groups at the strobe edge
   if (timestamp_ % kPeriod == kPeriod - 1) {
     if (loop_pending_) {
@@ -415,6 +428,8 @@ void Model::step(const PortSample& s) {
       quantum_active_ = quantum_shadow_;
       min_active_ = min_shadow_;
       weight_active_ = weight_shadow_;
+      telem_.apply();
+      cap_.apply();
       loop_pending_ = false;
     }
     if (vf_pending_) {
@@ -425,6 +440,11 @@ void Model::step(const PortSample& s) {
 
   if (write_now_) apply_write(apb_address_, apb_data_);
   write_now_ = false;
+
+  // A change of the binding input raises a limit event in the next cycle
+  const uint8_t binding = cap_budget().binding;
+  if (binding != binding_) limit_due_ = true;
+  binding_ = binding;
 
   // Hardware sets win over clears
   miss_status_ |= miss_events_;
@@ -726,9 +746,22 @@ void Model::step_readiness() {
   }
 }
 
+// Run capping before telemetry, because capping takes the trip of the cycle before the edge
+void Model::step_power(const PortSample& s) {
+  std::array<uint32_t, kLimiters> averages{};
+  for (int j = 0; j < kLimiters; ++j) averages[j] = telem_.average(j);
+  cap_.edge(timestamp_, averages, budget_active_, telem_.trip());
+
+  TelemEdge in;
+  in.cycle = timestamp_;
+  in.sync_pin = thermal_[2];
+  for (int d = 0; d < kNumDomains; ++d) in.scale[d] = vf_active_[result_.target[d] & 7].energy_scale;
+  telem_.edge(s, in);
+}
+
 void Model::start_pass(const PortSample& s) {
   AllocInput in;
-  in.budget = budget_active_;
+  in.budget = cap_budget().budget;
   in.quantum = quantum_active_;
   in.min = min_active_;
   in.weight = weight_active_;
@@ -749,7 +782,7 @@ void Model::start_pass(const PortSample& s) {
   next.target = out.target;
   next.req = out.req;
   next.grant_sum = out.grant_sum;
-  next.budget = budget_active_;
+  next.budget = in.budget;
   next.scaled = out.scaled;
 
   if (pass_.pending) error(s.cycle, "previous pass still pending at the next pass");
@@ -815,6 +848,7 @@ void Model::step_apb(const PortSample& s) {
     next_error = !r.mapped;
     if (r.mapped) next_data = r;
     if (r.mapped && apb_address_ == 0x0018) timestamp_high_ = static_cast<uint32_t>(timestamp_ >> 32);
+    if (r.mapped && apb_address_ == 0x6018) telem_.latch_high();
     apb_ = Apb::kReadDone;
   } else {
     apb_ = Apb::kIdle;
@@ -842,6 +876,10 @@ bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const 
       return (offset & 0x1F) == 0x010;
     case 0x2:
       return offset == 0x108;
+    case 0x6:
+      return !telem_.writable(offset);
+    case 0x7:
+      return !cap_.writable(offset);
     case 0x8:
       return offset == 0x008 || offset == 0x00C || offset == 0x010 || offset >= 0x300;
     case 0x9:
@@ -862,13 +900,13 @@ void Model::apply_write(uint16_t address, uint32_t data) {
   switch (region) {
     case 0x0:
       if (offset == 0x008) {
-        irq_status_ &= ~(data & 0xF);
+        irq_status_ &= ~(data & kIrqMask);
         if (data & kIrqPeriod) {
           period_unsure_ = false;
           if (pass_.pending && !pass_.visible) pass_.period_cleared = true;
         }
       }
-      if (offset == 0x00C) irq_enable_ = data & 0xF;
+      if (offset == 0x00C) irq_enable_ = data & kIrqMask;
       if (offset == 0x010 && (data & 2)) loop_pending_ = true;
       break;
     case 0x1:
@@ -909,6 +947,12 @@ void Model::apply_write(uint16_t address, uint32_t data) {
       if (offset == 0x100) esc_time_ = data & 0xFFFF;
       if (offset == 0x104) hold_time_ = data & 0xFFFF;
       if (offset == 0x10C) esc_status_ &= ~(data & 0xFF);
+      break;
+    case 0x6:
+      telem_.write(offset, data);
+      break;
+    case 0x7:
+      cap_.write(offset, data);
       break;
     case 0x8:
       if (offset == 0x000) budget_shadow_ = data & 0x3FFFFF;
@@ -1067,6 +1111,17 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
         case 0x10C: return esc_status_;
       }
       break;
+
+    case 0x6: {
+      uint32_t value = 0;
+      if (telem_.read(offset, &value)) return value;
+      break;
+    }
+    case 0x7: {
+      uint32_t value = 0;
+      if (cap_.read(offset, budget_active_, telem_.trip(), &value)) return value;
+      break;
+    }
 
     case 0x8:
       if (offset >= 0x100 && offset < 0x500) {

@@ -7,6 +7,8 @@
 #include <vector>
 
 #include "alloc_ref.h"
+#include "cap_ref.h"
+#include "telem_ref.h"
 #include "ports.h"
 
 namespace wk {
@@ -35,6 +37,14 @@ class Model {
   uint8_t expected_target(int domain) const { return result_.target[domain]; }
   bool pass_pending() const { return pass_.pending; }
   uint32_t passes() const { return passes_; }
+  uint32_t pass_budget() const { return result_.budget; }
+
+  // Telemetry and capping
+  uint16_t core_current(int core) const { return telem_.core_current(core); }
+  const TelemRef& telem() const { return telem_; }
+  const CapRef& cap() const { return cap_; }
+  CapBudget cap_budget() const { return cap_.budget(budget_active_, telem_.trip()); }
+  bool limit_event() const { return limit_due_; }
 
   // Voltage and frequency
   bool vid_known(int domain) const { return dvfs_[domain].vid_known; }
@@ -180,6 +190,7 @@ class Model {
   void step_domains();
   void step_dvfs(const PortSample& s);
   void step_readiness();
+  void step_power(const PortSample& s);
   void step_apb(const PortSample& s);
   void apply_write(uint16_t address, uint32_t data);
   void start_pass(const PortSample& s);
@@ -226,8 +237,8 @@ class Model {
   std::array<bool, 8> stretch_out_{};
 
   // Global registers
-  uint8_t irq_status_ = 0;
-  uint8_t irq_enable_ = 0;
+  uint16_t irq_status_ = 0;
+  uint16_t irq_enable_ = 0;
   bool loop_pending_ = false;
   uint64_t timestamp_ = 0;
   uint32_t timestamp_high_ = 0;
@@ -272,8 +283,14 @@ class Model {
   bool pslverr_out_ = false;
   ReadPrediction prdata_out_;
 
+  // Telemetry and capping
+  TelemRef telem_;
+  CapRef cap_;
+  uint8_t binding_ = 0;
+  bool limit_due_ = false;
+
   // Events of the edge in progress
-  uint8_t irq_events_ = 0;
+  uint16_t irq_events_ = 0;
   uint8_t esc_events_ = 0;
   uint32_t miss_events_ = 0;
   uint32_t stuck_events_ = 0;

@@ -1,0 +1,69 @@
+// Power and current capping reference model
+#pragma once
+
+#include <array>
+#include <cstdint>
+
+namespace wk {
+
+constexpr int kLimiters = 3;
+constexpr uint32_t kBudgetMax = (1u << 22) - 1;
+
+// Binding input of the budget
+enum CapBinding : uint8_t {
+  kBindCeiling = 0,
+  kBindShort = 1,
+  kBindLong = 2,
+  kBindCurrent = 3,
+  kBindTrip = 4,
+};
+
+struct CapBudget {
+  uint32_t budget = 0;
+  uint8_t binding = kBindCeiling;
+};
+
+class CapRef {
+ public:
+  CapRef();
+
+  void reset();
+
+  // Budget of a cycle from the registered values of that cycle
+  CapBudget budget(uint32_t ceiling, bool trip) const;
+
+  // One rising edge: the limiter step at s + 73 takes the averages, and the
+  // integrators at s + 74 take the budget of the cycle before that edge
+  void edge(uint64_t cycle, const std::array<uint32_t, kLimiters>& averages, uint32_t ceiling, bool trip);
+  void apply();
+
+  // Registers of the region, by offset
+  bool read(uint16_t offset, uint32_t ceiling, bool trip, uint32_t* value) const;
+  bool writable(uint16_t offset) const;
+  void write(uint16_t offset, uint32_t data);
+
+  uint32_t output(int j) const { return output_[j]; }
+  uint64_t integral(int j) const { return integral_[j]; }
+  uint64_t steps() const { return steps_; }
+
+ private:
+  struct Settings {
+    std::array<uint32_t, kLimiters> limit{};
+    std::array<bool, kLimiters> enable{};
+    std::array<uint32_t, kLimiters> kp{};
+    std::array<uint32_t, kLimiters> ki{};
+    std::array<uint32_t, kLimiters> ki_shift{};
+    uint32_t emergency = 0;
+  };
+
+  Settings shadow_;
+  Settings active_;
+  std::array<uint32_t, kLimiters> output_{};
+  std::array<uint64_t, kLimiters> integral_{};
+  std::array<int64_t, kLimiters> stepped_{};
+  uint64_t step_edge_ = 0;
+  bool rewrite_due_ = false;
+  uint64_t steps_ = 0;
+};
+
+}  // namespace wk
