@@ -1160,6 +1160,206 @@ regulator that produces no VID below ``VID[0]``, and responders that change
 their output only on an accepted command, the rules above keep every domain's
 frequency supported by its voltage at every cycle.
 
+Event log and snapshots
+-----------------------
+
+Units report events to a log of 128 entries that software reads through the
+event log region. Every event source has a holding register of one entry, and
+an arbiter moves one held event per cycle through a move register into the
+log. A resonance-set event also copies the bin averages of its site into a
+slot of the snapshot memory, which software reads and then releases.
+
+Event sources
+~~~~~~~~~~~~~
+
+Each source has a number ``k`` that sets its place in the arbiter order. With
+``S = NUM_SITES``, the sources are as follows. An event enters its holding
+register at the edge named in the last column, and its ``TIME`` is the
+timestamp of the cycle that this edge ends.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``k``
+     - ``TYPE``
+     - ``INDEX``
+     - ``DATA``
+     - Enters its holding register at
+   * - ``s``, for site ``s``
+     - 1 ``SENSE_FAULT``
+     - ``s``
+     - [0] missing condition, [1] stuck condition
+     - the edge at which site ``s`` enters fault
+   * - ``S + d``, for domain ``d``
+     - 2 ``DROOP_ESCALATE``
+     - ``d``
+     - 0
+     - the edge at which ``DROOP_ESC_STATUS`` bit ``d`` is set
+   * - ``S + 8 + s``
+     - 3 ``RES_SET``
+     - ``s``
+     - [7:0] ``SLOT``, [8] ``NO_SNAPSHOT``, written when the entry enters
+       the log
+     - the edge at which the resonance flag of site ``s`` sets
+   * - ``2S + 8 + s``
+     - 4 ``RES_CLEAR``
+     - ``s``
+     - 0
+     - the edge at which the resonance flag of site ``s`` clears
+   * - ``3S + 8``
+     - 5 ``SWEEP_DONE``
+     - swept site
+     - peak power word of the sweep
+     - the edge at which the sweep ends
+   * - ``3S + 9 + d``
+     - 6 ``DVFS_FAULT``
+     - ``d``
+     - [2:0] fault cause
+     - one edge after ``DVFS_FAULT`` bit ``d`` is set
+   * - ``3S + 17``
+     - 7 ``DVFS_STRAY``
+     - 0
+     - 0
+     - an edge at which ``DVFS_STRAY`` counts, once however many responses
+       it counts
+   * - ``3S + 18``
+     - 8 ``LIMIT``
+     - 0
+     - the limit that now binds
+     - the edge at which the binding limit changes
+   * - ``3S + 19``
+     - 9 ``THERMAL``
+     - 0
+     - [7:0] hot domains, [8] trip
+     - the edge at which the thermal trip state changes
+
+There are ``NUM_SOURCES = 3S + 20`` sources. Interrupt status bits of the
+same events are set at the same edges, except ``DVFS_FAULT``, which is set one
+edge before its log event enters.
+
+Entry format
+~~~~~~~~~~~~
+
+An entry is 64 bits. ``LOG_DATA_LO`` shows bits [31:0] and ``LOG_DATA_HI``
+bits [63:32].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:0]
+     - ``DATA``
+     - as in the source table
+   * - [23:16]
+     - ``INDEX``
+     - site or domain
+   * - [31:24]
+     - ``TYPE``
+     - event type, never 0 in an entry
+   * - [63:32]
+     - ``TIME``
+     - bits [31:0] of the timestamp of the cycle that ends with the edge at
+       which the event entered its holding register
+
+Moving events into the log
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The following happens at every rising edge outside reset, using the state
+before the edge.
+
+1. *Log.* The move register, when full, passes its entry to the log, except
+   at the edge that ends the first access cycle of a ``LOG_DATA_LO`` read,
+   where it keeps the entry. An entry that reaches a log of 128 entries is
+   dropped. Otherwise it is appended, ``IRQ_STATUS.LOG`` is set, and for a
+   ``RES_SET`` entry a slot is taken as described below.
+2. *Arbiter.* When the move register is empty or passes its entry on at this
+   edge, the arbiter takes the first full holding register in the order
+   ``P, P + 1, ..., NUM_SOURCES - 1, 0, ..., P - 1`` into the move register
+   and sets ``P`` to one past that source, wrapping to 0. ``P`` is 0 after
+   reset.
+3. *Holding registers.* A source with an event at this edge loads its holding
+   register when the register is empty or the arbiter takes it at this edge.
+   Otherwise the event is dropped.
+
+An event therefore reaches the log two edges after it enters its holding
+register at the earliest, and the order of the log is the order in which the
+arbiter took the events, not the order of ``TIME``.
+
+Every dropped event is counted in ``LOG_DROP`` and sets
+``IRQ_STATUS.LOG_DROP`` one edge after it is dropped. All the events dropped
+at one edge count, so ``LOG_DROP`` can rise by more than one at an edge.
+
+Reading the log
+~~~~~~~~~~~~~~~
+
+A read of ``LOG_DATA_LO`` returns bits [31:0] of the oldest entry and removes
+the entry at the edge that ends its first access cycle. At the same edge
+``LOG_DATA_HI`` takes the entry's ``TIME``, so you read ``LOG_DATA_LO`` first
+and then ``LOG_DATA_HI`` for a coherent 64-bit entry. A read of an empty log
+returns 0 (``TYPE`` 0), removes nothing and sets ``LOG_DATA_HI`` to 0. Reads
+of ``LOG_DATA_LO`` take one wait state, as other registers do. ``LOG_COUNT``
+gives the number of entries.
+
+Snapshot slots
+~~~~~~~~~~~~~~
+
+The snapshot memory has 256 words of 32 bits. A slot is ``W = ceil(NUM_BINS /
+2)`` words and there are ``SLOTS = floor(256 / W)`` slots, so 64 slots of 4
+words in the default build, 256 of 1 at ``NUM_BINS = 2`` and 32 of 8 at
+``NUM_BINS = 16``. Slot ``n`` holds words ``n * W`` to ``n * W + W - 1``, and
+word ``w`` of a slot holds the average of bin ``2w`` in bits [15:0] and of bin
+``2w + 1`` in bits [31:16] (0 beyond the last bin), as the detection unit
+gives them.
+
+Slots are taken in circular order from an allocation pointer and released in
+the same order at a release pointer, both 0 after reset. When a ``RES_SET``
+entry is appended to the log and, before that edge, fewer than ``SLOTS``
+slots are reserved and fewer than ``NUM_SITES`` copies are queued, the slot
+at the allocation pointer is reserved, its number is written to ``SLOT``, the
+pointer advances and a copy of the site's averages is queued. Otherwise the
+entry is appended with ``NO_SNAPSHOT`` set and ``SLOT`` 0, ``LOG_NO_SNAPSHOT``
+counts it, and ``IRQ_STATUS.NO_SNAPSHOT`` is set, all at the edge of the
+append.
+
+Copies run in the order they were queued. At every edge at which the copy
+queue is not empty (as it was before the edge), the oldest copy writes its
+next word, starting with word 0, and a copy leaves the queue at the edge that
+writes its last word. A copy queued at edge ``T`` therefore writes its first
+word at ``T + 1`` at the earliest. A word takes the averages as they are in
+the cycle before the edge that writes it. Because a site's averages change
+only when results of a new block arrive, and all copies of one block finish
+within ``NUM_SITES * W`` edges (128 at 16 sites of 16 bins), the snapshot
+holds the averages of the block that set the flag.
+
+A slot stays reserved after the entry that names it leaves the log. You
+release it by writing its number to ``SNAP_RELEASE``. The write is legal only
+when it names the slot at the release pointer, which ``SNAP_RELEASE`` reads
+back, and the entry naming that slot has already been read from
+``LOG_DATA_LO``. Any other release, including one with no slot reserved,
+completes with ``PSLVERR`` and changes nothing. A legal release advances the
+release pointer, and the slot can be taken again from the next edge on.
+
+Reading a snapshot
+~~~~~~~~~~~~~~~~~~
+
+Word ``a`` of the snapshot memory reads at offset ``0x400 + 4 a`` of the
+event log region for ``a < SLOTS * W``. Copy writes come before reads. The
+memory is read at the first edge, starting with the one that ends the read's
+first access cycle, at which no copy word is written. ``o_pready`` is high in
+the cycle after that edge, with the word as it stands after every earlier
+write. A snapshot read thus has one wait state when no copy is running, and
+one more for each copy word written from the end of its first access cycle
+on.
+
+Reset
+~~~~~
+
+Reset empties the log, the holding registers, the move register and the copy
+queue, frees every slot and clears the counters. The snapshot memory is not
+cleared.
+
 Registers
 ---------
 
@@ -1168,7 +1368,9 @@ APB4 transfers
 
 A write completes in its first access cycle with ``o_pready`` high (no wait
 state). A read has exactly one wait state: ``o_pready`` is low in its first
-access cycle and high in the second, with ``o_prdata``. ``o_prdata`` is 0 when
+access cycle and high in the second, with ``o_prdata``. The only exception is a
+read of a snapshot word, which also waits while copies are written (see
+`Reading a snapshot`_). ``o_prdata`` is 0 when
 ``o_pready`` is low or ``o_pslverr`` is high. A write takes effect at the edge
 that completes it. A read returns the value in the cycle of its first access
 cycle.
@@ -1179,9 +1381,18 @@ A transfer completes with ``o_pslverr`` high and changes nothing when:
   entries beyond the build's sizes);
 - it writes a read-only register;
 - it writes with ``i_pstrb`` other than ``4'b1111``;
+- it writes an illegal encoding, as the register tables and the sections of
+  the units state;
 - it writes the VF table or ``VF_COMMIT`` while the sequencers are not disabled;
 - it writes 1 to ``VF_COMMIT`` while the VF table is not non-decreasing in both
-  VID and ratio from level 0 to level 7 (an illegal encoding).
+  VID and ratio from level 0 to level 7 (an illegal encoding);
+- it writes a spectrum-group register, or ``COMMIT`` with bit 0 set, while the
+  spectrum group is pending;
+- it writes ``SNAP_RELEASE`` with a slot that cannot be released (see
+  `Snapshot slots`_).
+
+A write is judged in its setup cycle, from the address, data and state of that
+cycle, and a read in its first access cycle.
 
 Unused bits read as 0 and ignore writes.
 
@@ -1212,6 +1423,9 @@ Access types
    * - CMD
      - Writing 1 requests the action and the bit reads 1 until it is done.
        Writing 0 has no effect.
+   * - REL
+     - Release. A write names the snapshot slot to free, and a read returns
+       the slot that the next release must name.
 
 Commit groups
 ~~~~~~~~~~~~~
@@ -1252,9 +1466,27 @@ Interrupts
    * - 3
      - ``PERIOD``
      - an allocation pass ends
-   * - 4 to 15
-     - reserved
-     - resonance, sweep done, thermal and log events of the later units
+   * - 4
+     - ``RESONANCE``
+     - the resonance flag of a site sets
+   * - 5
+     - ``SWEEP_DONE``
+     - a sweep ends
+   * - 6
+     - ``THERMAL``
+     - the thermal trip state changes
+   * - 7
+     - ``LIMIT``
+     - the binding limit of the capping unit changes
+   * - 8
+     - ``LOG``
+     - an entry enters the event log
+   * - 9
+     - ``LOG_DROP``
+     - one edge after an event is dropped
+   * - 10
+     - ``NO_SNAPSHOT``
+     - a ``RES_SET`` entry enters the log without a snapshot
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1282,6 +1514,33 @@ Requests that meet
      - The counter reads the number of events of that cycle.
    * - Response on both ports of a domain in one cycle
      - Each is taken by its own rule. At most one can complete a command.
+   * - ``COMMIT`` written with bit 0 set while the spectrum group is pending
+     - ``PSLVERR``. Bit 1 of the same write is not taken either.
+   * - ``COMMIT`` written with both bits set while nothing is pending
+     - Both groups are committed.
+   * - Event at a source whose holding register the arbiter takes at the same
+       edge
+     - The holding register takes the new event, and nothing is dropped.
+   * - Events at several sources at one edge
+     - Each enters its own holding register. The arbiter order decides the
+       order in the log.
+   * - ``LOG_DATA_LO`` read at the edge at which the move register holds an
+       entry
+     - The read returns and removes the oldest entry before the edge, and the
+       held entry enters the log at a later edge.
+   * - ``LOG_DATA_LO`` read of an empty log
+     - Returns 0, removes nothing, ``LOG_DATA_HI`` reads 0.
+   * - ``RES_SET`` entry appended at the edge of a legal ``SNAP_RELEASE`` while
+       every slot is reserved
+     - The entry has no snapshot. The released slot can be taken from the next
+       edge on.
+   * - ``SNAP_RELEASE`` of a slot whose copy is still being written
+     - Legal once its entry has been read. The copy finishes, and a later
+       copy into the same slot comes after it.
+   * - Snapshot read at an edge at which a copy word is written
+     - The write goes first, and the read waits.
+   * - ``LOG_DROP`` or ``LOG_NO_SNAPSHOT`` written at an edge that counts
+     - The counter reads the number counted at that edge.
 
 Register map
 ~~~~~~~~~~~~
@@ -1309,15 +1568,16 @@ Global region, 0x0000
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
-     - [3:0] as above, 0
+     - [10:0] as above, 0
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
-     - [3:0], 0
+     - [10:0], 0
    * - 0x010
      - ``COMMIT``
      - CMD
-     - [0] ``SPECTRUM``; [1] ``LOOP``
+     - [0] ``SPECTRUM``, reads 1 while the spectrum group is pending;
+       [1] ``LOOP``, reads 1 while the loop group is pending
    * - 0x018
      - ``TIMESTAMP_LO``
      - RO
@@ -1724,15 +1984,65 @@ Fault causes are 1 regulator accept timeout, 2 regulator response timeout,
 3 regulator error, 4 clock-generator accept timeout, 5 clock-generator
 response timeout and 6 clock-generator error.
 
+Event log region, 0xA000
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``LOG_DATA_LO``
+     - RO
+     - [31:0] bits [31:0] of the oldest entry, 0 when the log is empty. A
+       read removes the entry.
+   * - 0x004
+     - ``LOG_DATA_HI``
+     - RO
+     - [31:0] ``TIME`` of the entry last read from ``LOG_DATA_LO``, 0
+   * - 0x008
+     - ``LOG_COUNT``
+     - RO
+     - [7:0] entries in the log, 0
+   * - 0x00C
+     - ``LOG_DROP``
+     - CNT
+     - [15:0] events dropped, counted one edge after the drop, 0
+   * - 0x010
+     - ``LOG_NO_SNAPSHOT``
+     - CNT
+     - [15:0] ``RES_SET`` entries appended without a snapshot, 0
+   * - 0x014
+     - ``SNAP_RELEASE``
+     - REL
+     - [7:0] slot at the release pointer, 0
+   * - 0x018
+     - ``SNAP_STATUS``
+     - RO
+     - [8:0] slots reserved, 0; [24:16] reserved slots whose entries have
+       been read, 0; [31] copy queue not empty
+   * - 0x01C
+     - ``SNAP_INFO``
+     - RO
+     - [7:0] ``W``, words per slot; [24:16] ``SLOTS``
+   * - 0x400 + 4 a
+     - ``SNAP_WORD``
+     - RO
+     - [31:0] word ``a`` of the snapshot memory, for ``a < SLOTS * W``. Not
+       cleared by reset.
+
 Parts not yet built
 -------------------
 
 The following rules are settled for the units of later releases, and their
 tests are in the test plan.
 
-- Each event-log entry that names a spectrum snapshot slot keeps the slot
-  reserved after the entry is popped, until software writes the slot number to
-  a release register. A slot is reused only after its release.
+- The event log and the snapshot memory are specified above but not yet
+  built. Their region completes every access with ``PSLVERR``, and the
+  ``LOG``, ``LOG_DROP`` and ``NO_SNAPSHOT`` interrupt status bits never set.
 - Until the capping unit is built, the budget is ``BUDGET_CEIL``, and the
   thermal trip is only readable in ``THERMAL``.
 - ``i_core_events`` and ``i_domain_temp`` are ignored, and the damping pulse
@@ -1842,3 +2152,14 @@ strobes: the address is in its region, a write completes at this edge, and a
 read's first access cycle captures at this edge. It answers whether the
 offset is mapped and whether a write there is legal, and gives its registered
 read value in the second access cycle.
+
+The offset and write data come straight from the bus and hold from the setup
+cycle to the end of the transfer. ``wk_regs`` samples the block's write
+legality in the setup cycle of a write, and the block's write strobe is high
+in the first access cycle only when the write was legal, so the write acts at
+the edge that completes it. The mapped answer is sampled in the first access
+cycle of a read, the cycle of the read strobe. Both answers depend on the
+offset, the write data and the block's state only, never on the strobes. A
+block with loop-group registers also takes the apply strobe, which is high in
+the period-strobe cycle whose edge applies the loop group. The event log
+block alone can stretch a read, for a snapshot word.
