@@ -2043,10 +2043,7 @@ tests are in the test plan.
 - The event log and the snapshot memory are specified above but not yet
   built. Their region completes every access with ``PSLVERR``, and the
   ``LOG``, ``LOG_DROP`` and ``NO_SNAPSHOT`` interrupt status bits never set.
-- Until the capping unit is built, the budget is ``BUDGET_CEIL``, and the
-  thermal trip is only readable in ``THERMAL``.
-- ``i_core_events`` and ``i_domain_temp`` are ignored, and the damping pulse
-  of every core is 0.
+- The damping pulse of every core is 0.
 
 Unit interfaces
 ---------------
