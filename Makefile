@@ -45,7 +45,7 @@ HARNESS_DEPS := $(wildcard dv/harness/* dv/model/* dv/tb/common/* sw/*.h)
 WAIVERS := rtl/wk_pcu.vlt
 
 # Options shared by every simulation build
-SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal
+SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --vpi --assert --x-assign unique --x-initial unique -Wno-fatal
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
 
 .PHONY: all lint test elab formal synth mutants sims tbs clean tool-list
