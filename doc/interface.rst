@@ -448,10 +448,11 @@ block ran with (coefficient, word, ``N``, window, validity and settings tag),
 so the last block before an apply is converted with its own settings. The
 results of a block leave ``wk_goertzel`` one bin per cycle, bins in order from
 0, the same bin at every site (``o_res_valid``, ``o_res_bin``, ``o_res``). The
-wideband words of all sites follow in the next cycle (``o_wide_valid``). The
-results of every block leave in the same cycles relative to its boundary edge,
-all within 256 cycles of it, so those of one block always leave before any of
-the next.
+wideband words of all sites follow in the next cycle (``o_wide_valid``). When
+the strobe of the last sample of a block is in cycle ``t``, so that its
+boundary edge ends cycle ``t``, the result of bin ``b`` leaves in cycle
+``t + 24 + b`` and the wideband words in cycle ``t + 24 + NUM_BINS``. The
+results of one block therefore always leave before any of the next.
 
 A result carries the power word, the word ``W`` the bin ran with, the settings
 tag of the block and an ``OK`` bit, which is set when the block was valid at
