@@ -6,6 +6,11 @@ wk_ram_sp.sv
 wk_cordic.sv
 wk_log2_table.sv
 wk_goertzel_mag.sv
+wk_resdet_pkg.sv
+wk_resdet_lane.sv
+wk_sweep.sv
+wk_resdet.sv
+wk_regs_detect.sv
 wk_timebase.sv
 wk_sense_site.sv
 wk_sense.sv
