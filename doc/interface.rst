@@ -1685,7 +1685,9 @@ Spectrum region, 0x3000
 
 Type SS is shadowed in the spectrum group: a write goes to the shadow and a
 read returns it, and the active copy takes the shadow at the apply after
-``COMMIT.SPECTRUM``. Bin ``b`` of site ``s`` is entry ``i = 16 s + b``.
+``COMMIT.SPECTRUM``. Bin ``b`` of site ``s`` is entry ``i = 16 s + b``, and
+the entries and ``WIDE_POWER`` offsets of sites and bins that the build does
+not have are unmapped.
 
 .. list-table::
    :header-rows: 1
