@@ -523,6 +523,179 @@ with more than one apply.
      - The block that ends there is invalid at that site. The next block is
        not affected by that cycle.
 
+Resonance detection and sweep
+-----------------------------
+
+The detection unit keeps an average of every bin's power and of every site's
+wideband power. A bin is flagged when its average stands above the wideband
+average of its site by more than a set threshold for a number of consecutive
+blocks, and its flag clears when the difference stays below a lower clear
+threshold for a number of blocks of its own. A site is flagged while any of its
+bins is flagged. The site flags select the tight damping set (see `Damping`_),
+and their changes are logged and raise the ``RESONANCE`` interrupt. A sweep
+mode steps one bin across a range of words and reports the word with the
+highest power.
+
+Result rounds
+~~~~~~~~~~~~~
+
+The results of one block arrive as a round: bins 0 to ``NUM_BINS - 1`` on
+consecutive cycles, each with the power word ``X``, the word ``W`` and the
+``OK`` bit of that bin at every site, and in the cycle after the last bin the
+wideband word and the block's valid bit of every site (see `Spectrum path`_). In this
+section cycle ``r`` is the cycle of a bin result, cycle ``w`` is the cycle of
+the wideband words of the round, and an edge is named by the cycle it ends.
+The fault state of a site is the one the sense unit reports in the cycle
+named. The settings are those of the detection region in force in the cycle
+named, so a register write takes part from the cycle after its edge.
+
+Averages
+~~~~~~~~
+
+An average is held as a signed 23-bit value ``A`` in units of 1/128 of a power
+word LSB and reads as the power word ``floor(A / 128)``. With ``k`` the
+``SHIFT`` setting, a new word ``X`` updates it to
+
+``A + floor((128 * X - A) / 2**k)``
+
+computed exactly, and a restart sets it to ``128 * X``. ``SHIFT`` 0 therefore
+follows every word at once. Every average is 0 and stopped after reset.
+
+A bin result is taken when its ``OK`` bit is set and its site is not in fault
+in cycle ``r``. A taken result restarts the bin's average when the average is
+stopped or when ``W`` differs from the word of the bin's last taken result, and
+otherwise updates it, with the ``SHIFT`` of cycle ``r``. The average then runs,
+and it changes at the edge of cycle ``r + 2``. A result that is not taken
+changes nothing. A bin's average thus restarts with the first result of a new
+word, which is the first result that carries the tag of the apply that set the
+word.
+
+A site's wideband word is taken when its valid bit is set and the site is not
+in fault in cycle ``w``. It restarts the wideband average when that is stopped
+and updates it otherwise, with the ``SHIFT`` of cycle ``w``, at the edge of
+cycle ``w + 2``. A wideband word whose valid bit is clear stops the wideband
+average, so it restarts after reset, after an apply that changed ``R`` and
+after a sensor fault. A valid word of a site in fault leaves the average as it
+is.
+
+Flags
+~~~~~
+
+Every bin has a flag and a persistence count ``C``, both 0 after reset. Once
+the averages of a round are in place, the bins of every site are taken in
+order, bin ``b`` at the edge of cycle ``w + 4 + b``, with the thresholds and
+counts of cycle ``w``. The difference
+
+``D = floor(A_bin / 128) - floor(A_wide / 128)``
+
+is formed to 17 bits from the bin's average and the site's wideband average,
+both after this round's updates. With ``SET_LIMIT = max(SET_COUNT, 1)`` and
+``CLEAR_LIMIT = max(CLEAR_COUNT, 1)``, the first of these rules that applies
+decides:
+
+1. The site was in fault in cycle ``w``. Nothing of the site changes in this
+   round.
+2. The bin is the swept bin of a sweep that was running in cycle ``w``. Its
+   flag and ``C`` are cleared.
+3. The site's wideband word of the round was valid and the bin's ``OK`` bit was
+   clear, so the bin is disabled. Its flag and ``C`` are cleared and its
+   average stops.
+4. The bin's result of the round was taken. If it restarted the average, the
+   flag and ``C`` are cleared first. Then, while the flag is clear, ``C``
+   increments when ``D > SET_THRESH`` and is cleared otherwise, and when ``C``
+   reaches ``SET_LIMIT`` the flag sets and ``C`` is cleared. While the flag is
+   set, ``C`` increments when ``D < CLEAR_THRESH`` and is cleared otherwise,
+   and when ``C`` reaches ``CLEAR_LIMIT`` the flag clears and ``C`` is cleared.
+5. Otherwise nothing changes.
+
+Both comparisons are strict, and the thresholds are signed power words. With
+``CLEAR_THRESH`` below ``SET_THRESH`` the gap between them is the hysteresis.
+The rules hold for any setting, including a clear threshold above the set
+threshold.
+
+At the edge of cycle ``w + 4 + NUM_BINS`` each site flag takes the OR of its
+bin flags. A site flag that rises there gives a one-cycle set event in cycle
+``w + 5 + NUM_BINS``, and one that falls gives a clear event in that cycle.
+Bins that set and clear in one round give no event when the OR is unchanged.
+A set event sets the ``RESONANCE`` interrupt status and is logged as
+``EVENT_RES_SET`` with the site as its index, and a clear event is logged as
+``EVENT_RES_CLEAR``. While a site is in fault its bin flags, counts and site
+flag hold.
+
+The averages of a round are all written by the edge of cycle ``w + 1`` (the
+wideband average by ``w + 2``), and nothing moves them until cycle ``r + 2`` of
+the next round, so a snapshot taken after a set event holds the averages of
+the round that raised it.
+
+Sweep
+~~~~~
+
+A sweep takes over bin ``SWEEP_CTRL.BIN`` of site ``SWEEP_CTRL.SITE``. With
+``D = max(DWELL, 1)`` and ``K = max(SWEEP_COUNT, 1)``, it runs the words
+``SWEEP_START + j * SWEEP_STEP`` (modulo 2**24) for ``j`` from 0 to ``K - 1``,
+each for ``D`` blocks, and keeps the highest power seen.
+
+Writing 1 to ``SWEEP_CMD.START`` while no sweep runs starts a sweep at the edge
+of the write, and ``SWEEP_CMD`` reads 1 from that edge until the sweep ends.
+Let ``B(0)`` be the first block boundary edge at or after the start edge and
+``B(n)`` the ``n``-th boundary after it. The load of word ``j`` is issued in
+the second cycle after edge ``B(j * D)``, so word ``j`` takes effect at edge
+``B(j * D + 1)`` with a new settings tag (see `Settings and apply`_) and runs
+the blocks that end at ``B(j * D + 2)`` to ``B(j * D + D + 1)``. The sweep
+counts the results of the ``K * D`` blocks that end at ``B(2)`` to
+``B(K * D + 1)``.
+
+The peak is set to word ``SWEEP_START`` with power -32,768 at the start edge.
+A counted result of the swept bin whose ``OK`` bit is set and whose power is
+greater than the peak's replaces the peak with its power and the word it
+carries, at the edge of cycle ``r + 1``. Of equal powers the first is kept, and
+with no such result the peak stays as it was set.
+
+The sweep ends at the edge of cycle ``w`` of the round of the block that ends at
+``B(K * D + 1)``. The done event is a one-cycle pulse in cycle ``w + 1``, and
+``SWEEP_CMD`` reads 0 from cycle ``w + 2``. The done event sets the
+``SWEEP_DONE`` interrupt status and is logged as ``EVENT_SWEEP_DONE`` with
+the swept site as index and the peak power as data. ``SWEEP_PEAK_WORD`` and
+``SWEEP_PEAK_POWER`` hold the peak until the next start.
+
+While a sweep runs, the swept bin raises no flag (rule 2), its average
+restarts at every step because its word changes, and a write to
+``SWEEP_CTRL``, ``SWEEP_START``, ``SWEEP_STEP`` or ``SWEEP_COUNT`` completes
+with ``PSLVERR`` and changes nothing. After the end the bin returns to its
+committed word as `Settings and apply`_ describes. The swept bin must be
+enabled in its ``BIN_WORD``, because results with the ``OK`` bit clear do not
+count. A reset ends a sweep with no done event.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - ``SWEEP_CMD.START`` written while a sweep runs
+     - No effect and no error. The running sweep goes on.
+   * - ``SWEEP_CMD.START`` written at a boundary edge
+     - That boundary is ``B(0)``.
+   * - A threshold or count written at the edge of cycle ``w`` or later in a
+       round
+     - The round uses the values of cycle ``w``, and the new values apply from
+       the next round.
+   * - ``SHIFT`` written between a bin's result and the round's end
+     - Each average uses the value of its own result's cycle (``r`` or ``w``).
+   * - A fault that starts after a block ends and before its round
+     - The site's results arriving in fault are not taken, and rule 1 applies
+       if the fault holds in cycle ``w``.
+   * - A commit that changes the swept bin's word during a sweep
+     - The bin keeps the sweep word. The committed word is used after the
+       sweep.
+   * - A block length change or an invalid block during a sweep
+     - The steps still count blocks. Invalid results do not count.
+   * - A bin's word changes while its flag is set
+     - The first result of the new word clears the flag (rule 4), which can
+       give a clear event for the site.
+
 Damping
 -------
 
@@ -1728,6 +1901,74 @@ not have are unmapped.
      - RO
      - [15:0] wideband power word of the last block; [23:16] its tag;
        [24] block valid; [25] a result has arrived. 0 after reset.
+
+Detection region, 0x4000
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+Bin ``b`` of site ``s`` is entry ``i = 16 s + b``. Thresholds are signed power
+words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``RES_CTRL``
+     - RW
+     - [2:0] ``SHIFT`` 2
+   * - 0x004
+     - ``RES_SET``
+     - RW
+     - [15:0] ``SET_THRESH`` 0x7FFF; [23:16] ``SET_COUNT`` 4
+   * - 0x008
+     - ``RES_CLEAR``
+     - RW
+     - [15:0] ``CLEAR_THRESH`` 0x8000; [23:16] ``CLEAR_COUNT`` 4
+   * - 0x00C
+     - ``RES_FLAGS``
+     - RO
+     - [``NUM_SITES`` - 1:0] site flags, 0
+   * - 0x010
+     - ``SWEEP_CTRL``
+     - RW
+     - [3:0] ``SITE`` 0; [7:4] ``BIN`` 0; [15:8] ``DWELL`` 1. A ``SITE`` or
+       ``BIN`` past the build's sizes is an illegal encoding. Refused while a
+       sweep runs.
+   * - 0x014
+     - ``SWEEP_START``
+     - RW
+     - [23:0] first word, 0. Refused while a sweep runs.
+   * - 0x018
+     - ``SWEEP_STEP``
+     - RW
+     - [23:0] step, 0. Refused while a sweep runs.
+   * - 0x01C
+     - ``SWEEP_COUNT``
+     - RW
+     - [11:0] number of words, 1. Refused while a sweep runs.
+   * - 0x020
+     - ``SWEEP_CMD``
+     - CMD
+     - [0] ``START``
+   * - 0x024
+     - ``SWEEP_PEAK_WORD``
+     - RO
+     - [23:0] word of the peak, 0
+   * - 0x028
+     - ``SWEEP_PEAK_POWER``
+     - RO
+     - [15:0] power of the peak, 0x8000
+   * - 0x100 + 4 s
+     - ``RES_BIN_FLAGS``
+     - RO
+     - [``NUM_BINS`` - 1:0] bin flags of site ``s``, 0
+   * - 0x400 + 4 i
+     - ``RES_AVG``
+     - RO
+     - [15:0] average of the bin, 0; [16] its flag, 0
 
 Damping region, 0x5000
 ^^^^^^^^^^^^^^^^^^^^^^
