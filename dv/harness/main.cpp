@@ -1,4 +1,5 @@
 // wk_sim command line
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -13,6 +14,7 @@ void usage() {
   std::printf(
       "usage: wk_sim --scenario NAME [--seed N] [--cores N] [--sites N] [--bins N]\n"
       "              [--cycles N] [--progress N] [--opt key=value ...] [+verilator+...]\n"
+      "              [--pl-short W] [--pl-long W] [--cur-limit A] [--window-ms N]\n"
       "              [--f-res HZ] [--q Q] [--decim R] [--block N]\n"
       "       wk_sim --list\n");
 }
@@ -68,6 +70,12 @@ int main(int argc, char** argv) {
       check_size("--sites", wk::kNumSites);
     } else if (arg == "--bins") {
       check_size("--bins", wk::kNumBins);
+    } else if (arg == "--pl-short" || arg == "--pl-long" || arg == "--cur-limit" ||
+               arg == "--window-ms") {
+      // Capping settings, read by the capping scenarios
+      std::string key = arg.substr(2);
+      std::replace(key.begin(), key.end(), '-', '_');
+      options.values[key] = value();
     } else if (arg == "--opt") {
       const std::string text = value();
       const size_t eq = text.find('=');
@@ -106,9 +114,6 @@ int main(int argc, char** argv) {
   if (!error.empty()) {
     usage();
     return finish(name, error);
-  }
-  if (name == "cap-step") {
-    return finish(name, "telemetry and power capping are not built in this release");
   }
 
   // Find the scenario

@@ -1,0 +1,68 @@
+// Load step against the short power limit
+#include <cmath>
+
+#include "core_power.h"
+
+namespace {
+
+void cap_step(wk::Context& ctx) {
+  using namespace wk;
+
+  // Settings from the command line
+  PowerSetup setup = power_setup_from(ctx);
+  const double load_from = ctx.opt.get_double("load_from", 0.0);
+  const double load_to = ctx.opt.get_double("load_to", 1.0);
+  const double before = ctx.opt.get_double("before", 1.0);
+  const double after = ctx.opt.get_double("after", 12.0);
+  const double band = ctx.opt.get_double("band", 0.03);
+  const double deadline = ctx.opt.get_double("deadline", 10.0);
+  const uint64_t window = window_cycles(setup.window_short);
+  const int reports = static_cast<int>(ctx.opt.get_int("reports", 4));
+  ctx.info("short limit %.1f W (%u units), window %llu cycles, load %.2f to %.2f, %.1f windows after the step",
+           setup.pl_short_w, watts_to_units(setup.pl_short_w), static_cast<unsigned long long>(window), load_from,
+           load_to, after);
+
+  if (after <= deadline) ctx.fail("run %.1f windows after the step, more than the %.0f allowed to settle", after, deadline);
+
+  CorePower cores;
+  cores.set_load(load_from);
+  cores.attach(ctx);
+  power_bring_up(ctx, setup);
+
+  // Settle on the low load, then step
+  PowerMonitor monitor(ctx, setup);
+  monitor.run(static_cast<uint64_t>(before * window), window / static_cast<uint64_t>(reports));
+  const uint64_t step_cycle = ctx.cycle();
+  cores.set_load(load_to);
+  ctx.info("load step to %.2f", load_to);
+  monitor.run(static_cast<uint64_t>(after * window), window / static_cast<uint64_t>(reports));
+
+  // Settling time: the last sample outside the band ends it
+  const double limit = watts_to_units(setup.pl_short_w);
+  auto units = [](uint32_t average) { return average / 256.0; };
+  const double low = limit * (1.0 - band);
+  const double high = limit * (1.0 + band);
+  int64_t last_out = -1;
+  double peak = 0.0;
+  for (const PowerSample& p : monitor.samples) {
+    if (p.cycle < step_cycle) continue;
+    peak = std::max(peak, units(p.power_short));
+    if (units(p.power_short) < low || units(p.power_short) > high) last_out = static_cast<int64_t>(p.cycle);
+  }
+  const PowerSample& final_sample = monitor.samples.back();
+  const double final_error = (units(final_sample.power_short) - limit) / limit * 100.0;
+  const double settle = last_out < 0 ? 0.0 : static_cast<double>(last_out - step_cycle) / window;
+  ctx.info("settled within %.0f%% after %.2f windows (limit %.0f units, final %.1f, %+.2f%%, peak %+.2f%%)",
+           band * 100.0, settle, limit, units(final_sample.power_short), final_error, (peak - limit) / limit * 100.0);
+  ctx.check(last_out != static_cast<int64_t>(final_sample.cycle),
+            "the short-window average %.1f is outside %.0f%% of the limit %.0f at the end of the run",
+            units(final_sample.power_short), band * 100.0, limit);
+  ctx.check(settle <= deadline, "the short-window average took %.2f windows to settle within %.0f%%, allowed %.0f",
+            settle, band * 100.0, deadline);
+}
+
+const wk::Registrar cap_step_registrar(
+    "cap-step", "load step against the short power limit; the short-window average settles within 3% in ten windows",
+    60000000, &cap_step);
+
+}  // namespace
