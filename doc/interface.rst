@@ -1123,10 +1123,10 @@ Recommended gains
 When the power reported for a period tracks the budget with a gain near 1,
 the loop settles fastest without overshoot with ``KP = 0x100`` and ``KI`` and
 ``KI_SHIFT`` equal to ``C_w`` and ``s_w`` of the window setting of the
-limiter's average, which gives an integral gain of ``a_w`` per period. The
-short-window average then settles within 3% of its limit in about six
-windows after a load step. The reset values follow this rule for the reset
-window settings.
+limiter's average, which gives an integral gain of ``a_w`` per period. With a
+plant gain of 1 this puts both poles of the loop at the average's own rate,
+which is critically damped, and a lower plant gain slows the loop in
+proportion. The reset values follow this rule for the reset window settings.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
