@@ -25,5 +25,8 @@ wk_regs_sense.sv
 wk_regs_droop.sv
 wk_regs_alloc.sv
 wk_regs_dvfs.sv
+wk_log.sv
+wk_snapshot.sv
+wk_regs_log.sv
 wk_regs.sv
 wk_pcu.sv

@@ -16,12 +16,12 @@ lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'cal_valid'*"
 // No register reports an allocation pass in progress
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'alloc_busy'*"
 
-// Stray responses are counted inside the sequencers, and the event log that takes this pulse is not built
-lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'stray_event'*"
-
 // The spectrum commit pulse goes to the Goertzel bank, which is not wired in yet
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'spec_commit'*"
 
 // Region blocks take the whole bus offset and write word, and each uses only the bits of its own fields
 lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_offset'*"
 lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_wdata'*"
+
+// The index of a resonance-set entry is a site number, so the copy takes only the bits of a site
+lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_log.sv" -match "*'append_index'*"

@@ -47,13 +47,19 @@ module wk_regs
     output logic o_spec_commit,
     input  logic i_spec_pending,
 
-    // Detection events
-    input logic [NUM_SITES-1:0] i_res_set,
-    input logic                 i_sweep_done,
+    // Detection events and bin averages
+    input logic       [         NUM_SITES-1:0] i_res_set,
+    input logic       [         NUM_SITES-1:0] i_res_clear,
+    input logic                                i_sweep_done,
+    input logic       [     EVENT_INDEX_W-1:0] i_sweep_site,
+    input log_power_t                          i_sweep_peak_power,
+    input log_power_t [NUM_SITES*NUM_BINS-1:0] i_avg,
 
     // Telemetry and capping events
-    input logic i_therm_event,
-    input logic i_limit_event,
+    input logic                    i_therm_event,
+    input logic [EVENT_DATA_W-1:0] i_therm_data,
+    input logic                    i_limit_event,
+    input logic [EVENT_DATA_W-1:0] i_limit_data,
 
     // Allocation, active loop group
     output budget_t                      o_budget_ceil,
@@ -78,7 +84,8 @@ module wk_regs
     input  dvfs_domain_status_t [NUM_DOMAINS-1:0] i_dvfs_status,
     input  logic                                  i_dvfs_active,
     input  logic                [NUM_DOMAINS-1:0] i_dvfs_fault_set,
-    input  logic                [  COUNTER_W-1:0] i_stray_count
+    input  logic                [  COUNTER_W-1:0] i_stray_count,
+    input  logic                                  i_stray_event
 );
 
   localparam int NUM_REGIONS = 16;
@@ -138,6 +145,11 @@ module wk_regs
   logic                                          apply_loop;
   logic        [           31:0]                 timestamp_hi_r;
   logic                                          thermal_r;
+
+  // Event log
+  logic                                          log_irq;
+  logic                                          log_drop_irq;
+  logic                                          no_snapshot_irq;
 
   // ------------------------------------------------------------------
   // APB timing
@@ -252,9 +264,9 @@ module wk_regs
   assign irq_set[IRQ_SWEEP_DONE] = i_sweep_done;
   assign irq_set[IRQ_THERMAL] = i_therm_event;
   assign irq_set[IRQ_LIMIT] = i_limit_event;
-  assign irq_set[IRQ_LOG] = 1'b0;
-  assign irq_set[IRQ_LOG_DROP] = 1'b0;
-  assign irq_set[IRQ_NO_SNAPSHOT] = 1'b0;
+  assign irq_set[IRQ_LOG] = log_irq;
+  assign irq_set[IRQ_LOG_DROP] = log_drop_irq;
+  assign irq_set[IRQ_NO_SNAPSHOT] = no_snapshot_irq;
 
   assign irq_clear = (region_write[REGION_GLOBAL] && global_sel_r == GLOBAL_IRQ_STATUS) ?
       i_pwdata[IRQ_W-1:0] : '0;
@@ -391,6 +403,44 @@ module wk_regs
       .i_stray_count  (i_stray_count)
   );
 
+  wk_regs_log #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_log (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sel             (region_sel[REGION_LOG]),
+      .i_offset          (addr_offset),
+      .i_wdata           (i_pwdata),
+      .i_write           (region_write[REGION_LOG]),
+      .i_read            (region_read[REGION_LOG]),
+      .o_mapped          (region_mapped[REGION_LOG]),
+      .o_write_legal     (region_legal[REGION_LOG]),
+      .o_rdata           (region_rdata[REGION_LOG]),
+      .o_read_wait       (read_stall),
+      .i_time            (i_timestamp[31:0]),
+      .i_fault_enter     (i_fault_enter),
+      .i_miss_set        (i_miss_set),
+      .i_stuck_set       (i_stuck_set),
+      .i_escalate        (i_escalate),
+      .i_res_set         (i_res_set),
+      .i_res_clear       (i_res_clear),
+      .i_sweep_done      (i_sweep_done),
+      .i_sweep_site      (i_sweep_site),
+      .i_sweep_peak_power(i_sweep_peak_power),
+      .i_dvfs_fault_set  (i_dvfs_fault_set),
+      .i_dvfs_status     (i_dvfs_status),
+      .i_stray_event     (i_stray_event),
+      .i_limit_event     (i_limit_event),
+      .i_limit_data      (i_limit_data),
+      .i_therm_event     (i_therm_event),
+      .i_therm_data      (i_therm_data),
+      .i_avg             (i_avg),
+      .o_irq_log         (log_irq),
+      .o_irq_drop        (log_drop_irq),
+      .o_irq_no_snapshot (no_snapshot_irq)
+  );
+
   // Leave the regions of unbuilt units unmapped
   assign region_mapped[REGION_SPECTRUM] = 1'b0;
   assign region_legal[REGION_SPECTRUM]  = 1'b0;
@@ -407,10 +457,6 @@ module wk_regs
   assign region_mapped[REGION_CAP]      = 1'b0;
   assign region_legal[REGION_CAP]       = 1'b0;
   assign region_rdata[REGION_CAP]       = '0;
-  assign region_mapped[REGION_LOG]      = 1'b0;
-  assign region_legal[REGION_LOG]       = 1'b0;
-  assign region_rdata[REGION_LOG]       = '0;
-  assign read_stall                     = 1'b0;
 
   // Reserve regions 0xB to 0xF
   for (genvar region = 32'(REGION_LOG) + 1; region < NUM_REGIONS; region++) begin : g_reserved
