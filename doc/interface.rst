@@ -1374,17 +1374,18 @@ timestamp of the cycle that this edge ends.
      - ``s``
      - [7:0] ``SLOT``, [8] ``NO_SNAPSHOT``, written when the entry enters
        the log
-     - the edge at which the resonance flag of site ``s`` sets
+     - the edge that ends the cycle of the set pulse of site ``s`` (see
+       `Flags`_)
    * - ``2S + 8 + s``
      - 4 ``RES_CLEAR``
      - ``s``
      - 0
-     - the edge at which the resonance flag of site ``s`` clears
+     - the edge that ends the cycle of the clear pulse of site ``s``
    * - ``3S + 8``
      - 5 ``SWEEP_DONE``
      - swept site
      - peak power word of the sweep
-     - the edge at which the sweep ends
+     - the edge that ends the cycle of the sweep-done pulse
    * - ``3S + 9 + d``
      - 6 ``DVFS_FAULT``
      - ``d``
@@ -1400,12 +1401,14 @@ timestamp of the cycle that this edge ends.
      - 8 ``LIMIT``
      - 0
      - the limit that now binds
-     - the edge at which the binding limit changes
+     - the edge that ends the cycle of the limit event, the cycle after the
+       binding input changes
    * - ``3S + 19``
      - 9 ``THERMAL``
      - 0
-     - [7:0] hot domains, [8] trip
-     - the edge at which the thermal trip state changes
+     - [7:0] hot domains, [8] trip, as they are after the change
+     - the edge that ends the cycle of the thermal event, which the trip or
+       a hot-domain bit changing raises
 
 There are ``NUM_SOURCES = 3S + 20`` sources. Interrupt status bits of the
 same events are set at the same edges, except ``DVFS_FAULT``, which is set one
@@ -1648,10 +1651,10 @@ Interrupts
      - a sweep ends
    * - 6
      - ``THERMAL``
-     - the thermal trip state changes
+     - a thermal event: the trip or a hot-domain bit changes
    * - 7
      - ``LIMIT``
-     - the binding limit of the capping unit changes
+     - a limit event: the binding limit of the capping unit changes
    * - 8
      - ``LOG``
      - an entry enters the event log
@@ -2284,9 +2287,6 @@ Parts not yet built
 The following rules are settled for the units of later releases, and their
 tests are in the test plan.
 
-- The event log and the snapshot memory are specified above but not yet
-  built. Their region completes every access with ``PSLVERR``, and the
-  ``LOG``, ``LOG_DROP`` and ``NO_SNAPSHOT`` interrupt status bits never set.
 - The damping pulse of every core is 0.
 
 Unit interfaces
