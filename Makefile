@@ -48,7 +48,7 @@ WAIVERS := rtl/wk_pcu.vlt
 SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --vpi --assert --x-assign unique --x-initial unique -Wno-fatal
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
 
-.PHONY: all lint test elab formal synth mutants sims tbs clean tool-list
+.PHONY: all lint test elab formal synth mutants measure sims tbs clean tool-list
 all: lint test elab
 
 # Lint each build with Verilator and slang
@@ -116,6 +116,12 @@ include $(wildcard dv/tb/*/tb.mk)
 # Run the test list; the runner builds what the list needs
 test:
 	@$(PYTHON) dv/run_tests --jobs $(JOBS) --build $(BUILD)
+
+# Target measurements that run too long for CI
+MEASURE_TIMEOUT ?= 3600
+measure:
+	@$(PYTHON) dv/run_tests --jobs $(JOBS) --build $(BUILD) --list dv/tests/measure/list.txt \
+	  --timeout $(MEASURE_TIMEOUT) --results $(BUILD)/measure/results.txt
 
 # Structural check of the default build; the macro models are simulation-only, so they
 # are read as trusted files and left out of the checked list
