@@ -57,7 +57,7 @@ module wk_goertzel
   localparam int APPLY_WAIT_W = $clog2(L_APPLY);
   localparam int SWEEP_WAIT = 40;
   localparam int SWEEP_WAIT_W = $clog2(SWEEP_WAIT);
-  localparam int SWITCH_DELAY = 5;
+  localparam int SWITCH_DELAY = 4;
   localparam int START_DELAY = 9;
   localparam int HALF_WAVE = 1 << (BLOCK_LOG_MAX - 1);
   localparam int QUARTER_WAVE = 1 << (BLOCK_LOG_MAX - 2);
@@ -97,6 +97,9 @@ module wk_goertzel
   logic                                       issue_r;
   logic        [       SLOT_W-1:0]            slot_r;
   logic                                       issue_last_r;
+  logic                                       pre_issue;
+  logic        [       SLOT_W-1:0]            pre_slot;
+  logic                                       pre_last;
 
   // Settings in force and their apply
   spec_cfg_t                                  cfg_r;
@@ -251,7 +254,12 @@ module wk_goertzel
   // Issue schedule
 
   // Issue the four slots of every pipeline in the four cycles after the
-  // windowed sample is ready
+  // windowed sample is ready. The pipelines take the schedule one cycle
+  // ahead and keep their own copies, to select their operands early.
+  assign pre_issue = strobe_d_r || (issue_r && slot_r != SLOT_W'(BINS_PER_PIPE - 1));
+  assign pre_slot  = strobe_d_r ? '0 : slot_r + 1'b1;
+  assign pre_last  = strobe_d_r ? last_d_r : issue_last_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       strobe_d_r <= 1'b0;
@@ -261,15 +269,10 @@ module wk_goertzel
       issue_last_r <= 1'b0;
     end else begin
       strobe_d_r <= i_strobe;
-      last_d_r   <= boundary;
-      if (strobe_d_r) begin
-        issue_r <= 1'b1;
-        slot_r <= '0;
-        issue_last_r <= last_d_r;
-      end else if (issue_r) begin
-        issue_r <= (slot_r != SLOT_W'(BINS_PER_PIPE - 1));
-        slot_r  <= slot_r + 1'b1;
-      end
+      last_d_r <= boundary;
+      issue_r <= pre_issue;
+      slot_r <= pre_slot;
+      issue_last_r <= pre_last;
     end
   end
 
@@ -503,8 +506,8 @@ module wk_goertzel
     end
   end
 
-  // Switch the coefficients in use after the last sample of the old block
-  // has been issued, so that it still runs with its own
+  // Switch the coefficients in use once the pipelines have selected them for
+  // the last sample of the old block, so that it still runs with its own
   assign switch_now = boundary_pipe_r[SWITCH_DELAY];
 
   always_ff @(posedge i_clk) begin
@@ -562,9 +565,9 @@ module wk_goertzel
         .i_sample      (i_sample[site]),
         .i_last        (last_sample),
         .i_window_value(window_value_r),
-        .i_issue       (issue_r),
-        .i_slot        (slot_r),
-        .i_issue_last  (issue_last_r),
+        .i_pre_issue   (pre_issue),
+        .i_pre_slot    (pre_slot),
+        .i_pre_last    (pre_last),
         .i_coef        (coef_r[site*NUM_BINS+:NUM_BINS]),
         .i_switch      (switch_now),
         .i_mag_start   (boundary_pipe_r[START_DELAY]),

@@ -9,22 +9,26 @@ module wk_goertzel_pipe
     input logic i_clk,
     input logic i_rst_n,
 
-    // Issue of one bin of the held sample
-    input logic                      i_issue,
-    input logic         [SLOT_W-1:0] i_slot,
-    input logic                      i_last,
-    input spec_sample_t              i_x,
-    input coef_t        [ LANES-1:0] i_coef,
+    // Issue of one bin in the next cycle
+    input logic               i_pre_issue,
+    input logic  [SLOT_W-1:0] i_pre_slot,
+    input logic               i_pre_last,
+    input coef_t [ LANES-1:0] i_coef,
+
+    // Sample held through the four issue cycles
+    input spec_sample_t i_x,
 
     // Last two states of the previous block
     output logic signed [LANES-1:0][GSTATE_W-1:0] o_snap_s1,
     output logic signed [LANES-1:0][GSTATE_W-1:0] o_snap_s2
 );
 
-  // The product c * s1 is formed from three 14-bit slices of s1
-  localparam int SLICE_W = GSTATE_W / 3;
+  // The product c * s1 is formed from four slices of s1, three of 11 bits
+  // and a signed top slice of 9
+  localparam int SLICE_W = 11;
+  localparam int TOP_LSB = 3 * SLICE_W;
   localparam int PART_W = COEF_W + SLICE_W + 1;
-  localparam int LOW_W = PART_W + SLICE_W + 1;
+  localparam int LOW_W = PART_W + 2 * SLICE_W + 2;
   localparam int HIGH_W = LOW_W - COEF_FRAC;
   localparam logic signed [LOW_W-1:0] ROUND_HALF = LOW_W'(1) <<< (COEF_FRAC - 1);
 
@@ -37,10 +41,14 @@ module wk_goertzel_pipe
   state_t [LANES-1:0] snap_s2_r;
 
   // Operands of the issued lane
-  state_t issue_s1;
-  state_t issue_s2;
-  coef_t issue_coef;
-  logic issue_live;
+  logic issue_r;
+  logic [SLOT_W-1:0] issue_slot_r;
+  logic issue_last_r;
+  state_t operand_s1_r;
+  state_t operand_s2_r;
+  coef_t operand_coef_r;
+  logic pre_live;
+  logic bypass;
 
   // Stage 1: partial products
   logic stage1_valid_r;
@@ -49,6 +57,7 @@ module wk_goertzel_pipe
   logic signed [PART_W-1:0] part0_r;
   logic signed [PART_W-1:0] part1_r;
   logic signed [PART_W-1:0] part2_r;
+  logic signed [PART_W-1:0] part3_r;
   state_t stage1_diff_r;
 
   // Stage 2: low slices summed with the rounding constant
@@ -56,7 +65,7 @@ module wk_goertzel_pipe
   logic [SLOT_W-1:0] stage2_slot_r;
   logic stage2_last_r;
   logic signed [HIGH_W-1:0] low_high_r;
-  logic signed [PART_W-1:0] stage2_part2_r;
+  logic signed [PART_W-1:0] stage2_part3_r;
   state_t stage2_diff_r;
 
   // Stage 3: product scaled back to state units
@@ -69,18 +78,38 @@ module wk_goertzel_pipe
   // Stage 4: new state
   state_t state_new;
 
-  // Select the issued lane
-  always_comb begin
-    issue_s1   = '0;
-    issue_s2   = '0;
-    issue_coef = '0;
-    issue_live = 1'b0;
+  // Select the operands one cycle ahead of the issue. The lane written back
+  // in this cycle is the one issued next whenever samples come every four
+  // cycles, so its new state is taken from the adder instead of the store.
+  assign pre_live = i_pre_issue && (32'(i_pre_slot) < LANES);
+  assign bypass   = stage3_valid_r && (stage3_slot_r == i_pre_slot);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      issue_r <= 1'b0;
+      issue_slot_r <= '0;
+      issue_last_r <= 1'b0;
+    end else begin
+      issue_r <= pre_live;
+      issue_slot_r <= i_pre_slot;
+      issue_last_r <= i_pre_last;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      if (32'(i_slot) == lane) begin
-        issue_s1   = s1_r[lane];
-        issue_s2   = s2_r[lane];
-        issue_coef = i_coef[lane];
-        issue_live = i_issue;
+      if (32'(i_pre_slot) == lane) begin
+        operand_coef_r <= i_coef[lane];
+        if (bypass && stage3_last_r) begin
+          operand_s1_r <= '0;
+          operand_s2_r <= '0;
+        end else if (bypass) begin
+          operand_s1_r <= state_new;
+          operand_s2_r <= s1_r[lane];
+        end else begin
+          operand_s1_r <= s1_r[lane];
+          operand_s2_r <= s2_r[lane];
+        end
       end
     end
   end
@@ -90,20 +119,21 @@ module wk_goertzel_pipe
     if (!i_rst_n) begin
       stage1_valid_r <= 1'b0;
     end else begin
-      stage1_valid_r <= issue_live;
+      stage1_valid_r <= issue_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    stage1_slot_r <= i_slot;
-    stage1_last_r <= i_last;
-    part0_r <= issue_coef * $signed({1'b0, issue_s1[SLICE_W-1:0]});
-    part1_r <= issue_coef * $signed({1'b0, issue_s1[2*SLICE_W-1:SLICE_W]});
-    part2_r <= issue_coef * $signed(issue_s1[GSTATE_W-1:2*SLICE_W]);
-    stage1_diff_r <= GSTATE_W'(i_x) - issue_s2;
+    stage1_slot_r <= issue_slot_r;
+    stage1_last_r <= issue_last_r;
+    part0_r <= operand_coef_r * $signed({1'b0, operand_s1_r[SLICE_W-1:0]});
+    part1_r <= operand_coef_r * $signed({1'b0, operand_s1_r[2*SLICE_W-1:SLICE_W]});
+    part2_r <= operand_coef_r * $signed({1'b0, operand_s1_r[TOP_LSB-1:2*SLICE_W]});
+    part3_r <= operand_coef_r * $signed(operand_s1_r[GSTATE_W-1:TOP_LSB]);
+    stage1_diff_r <= GSTATE_W'(i_x) - operand_s2_r;
   end
 
-  // Add the two low partial products and the rounding half; the bits below
+  // Add the three low partial products and the rounding half; the bits below
   // the coefficient fraction cannot carry into the top product, so they go
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -116,9 +146,9 @@ module wk_goertzel_pipe
   always_ff @(posedge i_clk) begin
     stage2_slot_r <= stage1_slot_r;
     stage2_last_r <= stage1_last_r;
-    low_high_r <= HIGH_W'((LOW_W'(part0_r) + (LOW_W'(part1_r) <<< SLICE_W) + ROUND_HALF) >>>
-                          COEF_FRAC);
-    stage2_part2_r <= part2_r;
+    low_high_r <= HIGH_W'((LOW_W'(part0_r) + (LOW_W'(part1_r) <<< SLICE_W) +
+                           (LOW_W'(part2_r) <<< (2 * SLICE_W)) + ROUND_HALF) >>> COEF_FRAC);
+    stage2_part3_r <= part3_r;
     stage2_diff_r <= stage1_diff_r;
   end
 
@@ -135,7 +165,7 @@ module wk_goertzel_pipe
   always_ff @(posedge i_clk) begin
     stage3_slot_r <= stage2_slot_r;
     stage3_last_r <= stage2_last_r;
-    product_r <= GSTATE_W'(low_high_r) + (GSTATE_W'(stage2_part2_r) <<< (2 * SLICE_W - COEF_FRAC));
+    product_r <= GSTATE_W'(low_high_r) + (GSTATE_W'(stage2_part3_r) <<< (TOP_LSB - COEF_FRAC));
     stage3_diff_r <= stage2_diff_r;
   end
 
@@ -170,16 +200,30 @@ module wk_goertzel_pipe
   assign o_snap_s2 = snap_s2_r;
 
 `ifndef SYNTHESIS
-  // Exact recursion of the issued lane, carried beside the pipeline
+  // Exact recursion of the issued lane, from the lane's own store, carried
+  // beside the pipeline
   localparam int CHECK_W = GSTATE_W + COEF_W + 2;
 
   logic signed [CHECK_W-1:0] check_exact;
   logic signed [CHECK_W-1:0] check_exact_r[3];
   logic check_fits;
   logic check_fits_r[3];
+  state_t check_s1;
+  state_t check_s2;
 
-  assign check_exact = CHECK_W'(i_x) - CHECK_W'(issue_s2) +
-      ((CHECK_W'(issue_coef) * CHECK_W'(issue_s1) + (CHECK_W'(1) <<< (COEF_FRAC - 1))) >>>
+  always_comb begin
+    check_s1 = '0;
+    check_s2 = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (32'(issue_slot_r) == lane) begin
+        check_s1 = s1_r[lane];
+        check_s2 = s2_r[lane];
+      end
+    end
+  end
+
+  assign check_exact = CHECK_W'(i_x) - CHECK_W'(check_s2) +
+      ((CHECK_W'(operand_coef_r) * CHECK_W'(check_s1) + (CHECK_W'(1) <<< (COEF_FRAC - 1))) >>>
        COEF_FRAC);
   assign check_fits = (check_exact == CHECK_W'(state_t'(check_exact)));
 
@@ -192,6 +236,11 @@ module wk_goertzel_pipe
     check_fits_r[2]  <= check_fits_r[1];
   end
 
+  // The bypassed operands equal the lane's store at the issue
+  assert property (@(posedge i_clk) !i_rst_n || !issue_r ||
+                   (operand_s1_r == check_s1 && operand_s2_r == check_s2))
+  else $error("operand bypass differs from the lane store");
+
   // No recursion step leaves the state width
   assert property (@(posedge i_clk) !i_rst_n || !stage3_valid_r || check_fits_r[2])
   else $error("Goertzel state overflow in slot %0d", stage3_slot_r);
@@ -200,10 +249,6 @@ module wk_goertzel_pipe
   assert property (@(posedge i_clk) !i_rst_n || !stage3_valid_r || !check_fits_r[2] ||
                    CHECK_W'(state_new) == check_exact_r[2])
   else $error("Goertzel multiply-add differs from the exact recursion");
-
-  // Slots beyond the lanes are never issued
-  assert property (@(posedge i_clk) !i_rst_n || !i_issue || 32'(i_slot) < LANES)
-  else $error("issue of an empty slot");
 `endif
 
 endmodule

@@ -16,10 +16,10 @@ module wk_goertzel_site
     input logic                        i_last,
     input logic         [WINDOW_W-1:0] i_window_value,
 
-    // Issue schedule shared by every site
-    input logic                 i_issue,
-    input logic  [  SLOT_W-1:0] i_slot,
-    input logic                 i_issue_last,
+    // Issue schedule shared by every site, one cycle ahead
+    input logic                 i_pre_issue,
+    input logic  [  SLOT_W-1:0] i_pre_slot,
+    input logic                 i_pre_last,
     input coef_t [NUM_BINS-1:0] i_coef,
     input logic                 i_switch,
 
@@ -116,15 +116,15 @@ module wk_goertzel_site
     wk_goertzel_pipe #(
         .LANES(LANES)
     ) u_pipe (
-        .i_clk    (i_clk),
-        .i_rst_n  (i_rst_n),
-        .i_issue  (i_issue && 32'(i_slot) < LANES),
-        .i_slot   (i_slot),
-        .i_last   (i_issue_last),
-        .i_x      (windowed_r),
-        .i_coef   (i_coef[FIRST+:LANES]),
-        .o_snap_s1(snap_s1[FIRST+:LANES]),
-        .o_snap_s2(snap_s2[FIRST+:LANES])
+        .i_clk      (i_clk),
+        .i_rst_n    (i_rst_n),
+        .i_pre_issue(i_pre_issue),
+        .i_pre_slot (i_pre_slot),
+        .i_pre_last (i_pre_last),
+        .i_coef     (i_coef[FIRST+:LANES]),
+        .i_x        (windowed_r),
+        .o_snap_s1  (snap_s1[FIRST+:LANES]),
+        .o_snap_s2  (snap_s2[FIRST+:LANES])
     );
   end
 
