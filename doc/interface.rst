@@ -1014,11 +1014,12 @@ its flag at 0.
 The trip ``o_trip`` is set after edge ``n`` when any hot flag is set after
 edge ``n`` or the synchronized trip pin is high in the cycle before edge
 ``n``, so it follows ``THERMAL.TRIP`` one cycle later. The pin always counts,
-whatever ``THERM_CTRL`` holds. A thermal event is raised in the cycle after
-any edge at which the trip or a hot flag changes. It sets the ``THERMAL``
-interrupt status and is logged as an ``EVENT_THERMAL`` entry with index 0 and
-data bits [7:0] the hot flags and bit 8 the trip, as they are after the
-change.
+whatever ``THERM_CTRL`` holds. A thermal event (``o_therm_event``) is high in
+the cycle that follows any edge at which the trip or a hot flag changes, so a
+hot flag that changes alone also raises one. The event sets the ``THERMAL``
+interrupt status at the edge that ends it, and is logged as an
+``EVENT_THERMAL`` entry with index 0 and data bits [7:0] the hot flags and
+bit 8 the trip, as they are after the change.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1097,9 +1098,13 @@ allocation pass that starts in the next cycle. A new limiter output, from edge
 ``s + 73``, is used by the pass of the following period.
 
 ``CAP_STATUS`` shows the budget and binding input of the cycle the read
-samples. When the binding input changes, a limit event is raised in the cycle
-after the change. It sets the ``LIMIT`` interrupt status and is logged as an
-``EVENT_LIMIT`` entry with index 0 and the new binding input as its data.
+samples. The binding input can change after any edge ``n`` at which one of
+its registered inputs changes. ``o_binding`` then takes the new value at edge
+``n + 1``, and a limit event (``o_limit_event``) is high in the cycle that
+follows edge ``n + 1``. The event sets the ``LIMIT`` interrupt status at the
+edge that ends it, and is logged as an ``EVENT_LIMIT`` entry with index 0 and
+the new binding input as its data. The first limiter step after reset is at
+edge ``s + 73`` of the first strobe.
 
 Anti-windup
 ~~~~~~~~~~~
