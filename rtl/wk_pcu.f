@@ -1,4 +1,7 @@
 wk_pkg.sv
+wk_resdet_pkg.sv
+wk_telem_pkg.sv
+wk_cap_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
@@ -6,16 +9,27 @@ wk_ram_sp.sv
 wk_cordic.sv
 wk_log2_table.sv
 wk_goertzel_mag.sv
-wk_resdet_pkg.sv
-wk_resdet_lane.sv
-wk_sweep.sv
-wk_resdet.sv
-wk_regs_detect.sv
 wk_timebase.sv
 wk_sense_site.sv
 wk_sense.sv
 wk_droop_domain.sv
 wk_droop.sv
+wk_decim_coef.sv
+wk_decim_lane.sv
+wk_decim.sv
+wk_hann_table.sv
+wk_goertzel_pipe.sv
+wk_goertzel_site.sv
+wk_goertzel.sv
+wk_resdet_lane.sv
+wk_sweep.sv
+wk_resdet.sv
+wk_avg_coef.sv
+wk_telem_mul.sv
+wk_telem_period.sv
+wk_telem.sv
+wk_cap_pi.sv
+wk_cap.sv
 wk_alloc_lane.sv
 wk_alloc_tree.sv
 wk_alloc.sv
@@ -23,6 +37,10 @@ wk_dvfs_seq.sv
 wk_dvfs.sv
 wk_regs_sense.sv
 wk_regs_droop.sv
+wk_regs_spectrum.sv
+wk_regs_detect.sv
+wk_regs_telem.sv
+wk_regs_cap.sv
 wk_regs_alloc.sv
 wk_regs_dvfs.sv
 wk_log.sv

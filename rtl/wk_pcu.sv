@@ -2,10 +2,16 @@
 
 module wk_pcu
   import wk_pkg::*;
+  import wk_resdet_pkg::*;
+  import wk_telem_pkg::*;
+  import wk_cap_pkg::*;
 #(
-    parameter int NUM_CORES = 32,
-    parameter int NUM_SITES = 8,
-    parameter int NUM_BINS  = 8
+    parameter  int NUM_CORES   = 32,
+    parameter  int NUM_SITES   = 8,
+    parameter  int NUM_BINS    = 8,
+    localparam int NUM_ENTRIES = NUM_SITES * NUM_BINS,
+    localparam int SITE_W      = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1,
+    localparam int BIN_W       = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -62,59 +68,121 @@ module wk_pcu
 );
 
   // Timebase
-  logic                                     period_strobe;
-  logic                [   TIMESTAMP_W-1:0] timestamp;
-  logic                                     alloc_start_r;
+  logic                                                     period_strobe;
+  logic                [     TIMESTAMP_W-1:0]               timestamp;
+  logic                                                     alloc_start_r;
 
   // Thermal pin
-  logic                                     therm_trip_sync;
+  logic                                                     therm_trip_sync;
 
   // Sense
-  sense_site_cfg_t     [     NUM_SITES-1:0] site_cfg;
-  sense_fault_cfg_t                         fault_cfg;
-  site_level_t         [     NUM_SITES-1:0] site_level;
-  cal_t                [     NUM_SITES-1:0] cal_sample;
-  logic                [     NUM_SITES-1:0] cal_valid;
-  logic                [     NUM_SITES-1:0] site_fault;
-  logic                [     NUM_SITES-1:0] miss_set;
-  logic                [     NUM_SITES-1:0] stuck_set;
-  logic                [     NUM_SITES-1:0] fault_enter;
+  sense_site_cfg_t     [       NUM_SITES-1:0]               site_cfg;
+  sense_fault_cfg_t                                         fault_cfg;
+  site_level_t         [       NUM_SITES-1:0]               site_level;
+  cal_t                [       NUM_SITES-1:0]               cal_sample;
+  logic                [       NUM_SITES-1:0]               cal_valid;
+  logic                [       NUM_SITES-1:0]               site_fault;
+  logic                [       NUM_SITES-1:0]               miss_set;
+  logic                [       NUM_SITES-1:0]               stuck_set;
+  logic                [       NUM_SITES-1:0]               fault_enter;
 
   // Droop
-  domain_mask_t        [     NUM_SITES-1:0] site_mask;
-  droop_cfg_t                               droop_cfg;
-  throttle_t           [   NUM_DOMAINS-1:0] domain_level;
-  logic                [   NUM_DOMAINS-1:0] escalate;
+  domain_mask_t        [       NUM_SITES-1:0]               site_mask;
+  droop_cfg_t                                               droop_cfg;
+  throttle_t           [     NUM_DOMAINS-1:0]               domain_level;
+  logic                [     NUM_DOMAINS-1:0]               escalate;
 
   // Allocation
-  budget_t                                  budget_ceil;
-  power_t                                   boost_quantum;
-  power_t              [     NUM_CORES-1:0] core_min;
-  weight_t             [     NUM_CORES-1:0] core_weight;
-  level_t              [   NUM_DOMAINS-1:0] domain_target;
-  level_t              [   NUM_DOMAINS-1:0] domain_req;
-  logic                                     alloc_done;
-  logic                                     alloc_busy;
-  budget_t                                  grant_sum;
-  budget_t                                  alloc_budget;
-  logic                                     alloc_scaled;
-  logic                [ALLOC_CYCLES_W-1:0] alloc_cycles;
+  budget_t                                                  budget_ceil;
+  power_t                                                   boost_quantum;
+  power_t              [       NUM_CORES-1:0]               core_min;
+  weight_t             [       NUM_CORES-1:0]               core_weight;
+  level_t              [     NUM_DOMAINS-1:0]               domain_target;
+  level_t              [     NUM_DOMAINS-1:0]               domain_req;
+  logic                                                     alloc_done;
+  logic                                                     alloc_busy;
+  budget_t                                                  grant_sum;
+  budget_t                                                  alloc_budget;
+  logic                                                     alloc_scaled;
+  logic                [  ALLOC_CYCLES_W-1:0]               alloc_cycles;
 
   // DVFS
-  dvfs_cfg_t                                dvfs_cfg;
-  vf_entry_t           [    NUM_LEVELS-1:0] vf;
-  logic                                     vf_pending;
-  logic                [   NUM_DOMAINS-1:0] fault_clear;
-  logic                                     stray_clear;
-  vid_t                [   NUM_DOMAINS-1:0] nominal_vid;
-  dvfs_domain_status_t [   NUM_DOMAINS-1:0] dvfs_status;
-  logic                                     dvfs_active;
-  logic                [   NUM_DOMAINS-1:0] dvfs_fault_set;
-  logic                [     COUNTER_W-1:0] stray_count;
-  logic                                     stray_event;
+  dvfs_cfg_t                                                dvfs_cfg;
+  vf_entry_t           [      NUM_LEVELS-1:0]               vf;
+  logic                                                     vf_pending;
+  logic                [     NUM_DOMAINS-1:0]               fault_clear;
+  logic                                                     stray_clear;
+  vid_t                [     NUM_DOMAINS-1:0]               nominal_vid;
+  dvfs_domain_status_t [     NUM_DOMAINS-1:0]               dvfs_status;
+  logic                                                     dvfs_active;
+  logic                [     NUM_DOMAINS-1:0]               dvfs_fault_set;
+  logic                [       COUNTER_W-1:0]               stray_count;
+  logic                                                     stray_event;
 
-  // Spectrum
-  logic                                     spec_commit;
+  // Spectrum path
+  logic                                                     spec_commit;
+  logic                                                     spec_pending;
+  tag_t                                                     spec_tag;
+  spec_cfg_t                                                spec_cfg_active;
+  spec_cfg_t                                                spec_cfg_shadow;
+  freq_word_t          [     NUM_ENTRIES-1:0]               word_shadow;
+  logic                [     NUM_ENTRIES-1:0]               enable_shadow;
+  logic                [         DECIM_W-1:0]               decim_ratio;
+  logic                                                     decim_restart;
+  logic                                                     decim_strobe;
+  spec_sample_t        [       NUM_SITES-1:0]               decim_sample;
+  logic                                                     boundary;
+  logic                [   BLOCK_COUNT_W-1:0]               block_count;
+  logic                                                     res_valid;
+  logic                [           BIN_W-1:0]               res_bin;
+  bin_result_t         [       NUM_SITES-1:0]               res;
+  logic                                                     wide_valid;
+  log_power_t          [       NUM_SITES-1:0]               wide_power;
+  logic                [       NUM_SITES-1:0]               wide_ok;
+  tag_t                                                     wide_tag;
+
+  // Detection and sweep
+  resdet_cfg_t                                              resdet_cfg;
+  sweep_cfg_t                                               sweep_cfg;
+  logic                                                     sweep_start;
+  logic                [       NUM_SITES-1:0]               site_flag;
+  logic                [       NUM_SITES-1:0][NUM_BINS-1:0] bin_flag;
+  log_power_t          [       NUM_SITES-1:0][NUM_BINS-1:0] bin_avg;
+  logic                [       NUM_SITES-1:0]               res_set;
+  logic                [       NUM_SITES-1:0]               res_clear;
+  logic                                                     sweep_load;
+  logic                [          SITE_W-1:0]               sweep_site;
+  logic                [           BIN_W-1:0]               sweep_bin;
+  freq_word_t                                               sweep_word;
+  logic                                                     sweep_active;
+  logic                                                     sweep_done;
+  freq_word_t                                               sweep_peak_word;
+  log_power_t                                               sweep_peak_power;
+
+  // Telemetry
+  telem_cfg_t                                               telem_cfg;
+  current_t            [       NUM_CORES-1:0]               core_current;
+  logic                [PACKAGE_ENERGY_W-1:0]               package_energy;
+  avg_t                                                     power_short;
+  avg_t                                                     power_long;
+  avg_t                                                     current_avg;
+  logic                [ PERIOD_ENERGY_W-1:0]               period_energy;
+  logic                [ PERIOD_ENERGY_W-1:0]               period_current;
+  domain_energy_t      [     NUM_DOMAINS-1:0]               domain_energy;
+  logic                [                31:0]               periods;
+  logic                                                     telem_done;
+  logic                                                     trip;
+  logic                [     NUM_DOMAINS-1:0]               domain_hot;
+  logic                                                     therm_event;
+
+  // Capping
+  cap_cfg_t                                                 cap_cfg;
+  budget_t                                                  budget;
+  logic                                                     cap_done;
+  binding_e                                                 binding;
+  logic                                                     limit_event;
+  budget_t             [    NUM_LIMITERS-1:0]               limit_outputs;
+  budget_t             [    NUM_LIMITERS-1:0]               limit_integral;
 
   // ------------------------------------------------------------------
   // Shared pieces
@@ -182,9 +250,140 @@ module wk_pcu
   );
 
   // ------------------------------------------------------------------
+  // Spectrum path
+
+  wk_decim #(
+      .NUM_SITES(NUM_SITES)
+  ) u_decim (
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_sample (cal_sample),
+      .i_ratio  (decim_ratio),
+      .i_restart(decim_restart),
+      .o_strobe (decim_strobe),
+      .o_sample (decim_sample)
+  );
+
+  wk_goertzel #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_goertzel (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_strobe       (decim_strobe),
+      .i_sample       (decim_sample),
+      .i_site_fault   (site_fault),
+      .i_cfg_shadow   (spec_cfg_shadow),
+      .i_word_shadow  (word_shadow),
+      .i_enable_shadow(enable_shadow),
+      .i_commit       (spec_commit),
+      .i_sweep_load   (sweep_load),
+      .i_sweep_site   (sweep_site),
+      .i_sweep_bin    (sweep_bin),
+      .i_sweep_word   (sweep_word),
+      .i_sweep_active (sweep_active),
+      .o_pending      (spec_pending),
+      .o_tag          (spec_tag),
+      .o_cfg_active   (spec_cfg_active),
+      .o_decim_ratio  (decim_ratio),
+      .o_decim_restart(decim_restart),
+      .o_boundary     (boundary),
+      .o_block_count  (block_count),
+      .o_res_valid    (res_valid),
+      .o_res_bin      (res_bin),
+      .o_res          (res),
+      .o_wide_valid   (wide_valid),
+      .o_wide_power   (wide_power),
+      .o_wide_ok      (wide_ok),
+      .o_wide_tag     (wide_tag)
+  );
+
+  wk_resdet #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_resdet (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_res_valid       (res_valid),
+      .i_res_bin         (res_bin),
+      .i_res             (res),
+      .i_wide_valid      (wide_valid),
+      .i_wide_power      (wide_power),
+      .i_wide_ok         (wide_ok),
+      .i_wide_tag        (wide_tag),
+      .i_site_fault      (site_fault),
+      .i_boundary        (boundary),
+      .i_cfg             (resdet_cfg),
+      .i_sweep_cfg       (sweep_cfg),
+      .i_sweep_start     (sweep_start),
+      .o_site_flag       (site_flag),
+      .o_bin_flag        (bin_flag),
+      .o_avg             (bin_avg),
+      .o_set_event       (res_set),
+      .o_clear_event     (res_clear),
+      .o_sweep_load      (sweep_load),
+      .o_sweep_site      (sweep_site),
+      .o_sweep_bin       (sweep_bin),
+      .o_sweep_word      (sweep_word),
+      .o_sweep_active    (sweep_active),
+      .o_sweep_done      (sweep_done),
+      .o_sweep_peak_word (sweep_peak_word),
+      .o_sweep_peak_power(sweep_peak_power)
+  );
+
+  // ------------------------------------------------------------------
+  // Telemetry and capping
+
+  wk_telem #(
+      .NUM_CORES(NUM_CORES)
+  ) u_telem (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_core_events   (i_core_events),
+      .i_domain_temp   (i_domain_temp),
+      .i_therm_trip    (therm_trip_sync),
+      .i_period_strobe (period_strobe),
+      .i_domain_level  (domain_target),
+      .i_vf            (vf),
+      .i_cfg           (telem_cfg),
+      .o_core_current  (core_current),
+      .o_package_energy(package_energy),
+      .o_power_short   (power_short),
+      .o_power_long    (power_long),
+      .o_current_avg   (current_avg),
+      .o_period_energy (period_energy),
+      .o_period_current(period_current),
+      .o_domain_energy (domain_energy),
+      .o_periods       (periods),
+      .o_done          (telem_done),
+      .o_trip          (trip),
+      .o_domain_hot    (domain_hot),
+      .o_therm_event   (therm_event)
+  );
+
+  wk_cap u_cap (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_start      (telem_done),
+      .i_power_short(power_short),
+      .i_power_long (power_long),
+      .i_current_avg(current_avg),
+      .i_trip       (trip),
+      .i_ceiling    (budget_ceil),
+      .i_cfg        (cap_cfg),
+      .o_budget     (budget),
+      .o_done       (cap_done),
+      .o_binding    (binding),
+      .o_limit_event(limit_event),
+      .o_outputs    (limit_outputs),
+      .o_integral   (limit_integral)
+  );
+
+  // ------------------------------------------------------------------
   // Allocation and sequencing
 
-  // Capping is not built, so the budget is the active ceiling
+  // The capping unit gives the budget from registers, so a ceiling applied at a strobe edge
+  // reaches the pass that starts in the next cycle
   wk_alloc #(
       .NUM_CORES(NUM_CORES)
   ) u_alloc (
@@ -192,7 +391,7 @@ module wk_pcu
       .i_rst_n         (i_rst_n),
       .i_sample        (alloc_start_r),
       .i_start         (alloc_start_r),
-      .i_budget        (budget_ceil),
+      .i_budget        (budget),
       .i_quantum       (boost_quantum),
       .i_core_min      (core_min),
       .i_core_weight   (core_weight),
@@ -278,17 +477,50 @@ module wk_pcu
       .i_domain_level    (domain_level),
       .i_escalate        (escalate),
       .o_spec_commit     (spec_commit),
-      .i_spec_pending    (1'b0),
-      .i_res_set         ('0),
-      .i_res_clear       ('0),
-      .i_sweep_done      (1'b0),
-      .i_sweep_site      ('0),
-      .i_sweep_peak_power('0),
-      .i_avg             ('0),
-      .i_therm_event     (1'b0),
-      .i_therm_data      ('0),
-      .i_limit_event     (1'b0),
-      .i_limit_data      ('0),
+      .i_spec_pending    (spec_pending),
+      .i_spec_tag        (spec_tag),
+      .i_spec_cfg_active (spec_cfg_active),
+      .i_block_count     (block_count),
+      .i_res_valid       (res_valid),
+      .i_res_bin         (res_bin),
+      .i_res             (res),
+      .i_wide_valid      (wide_valid),
+      .i_wide_power      (wide_power),
+      .i_wide_ok         (wide_ok),
+      .i_wide_tag        (wide_tag),
+      .o_spec_cfg_shadow (spec_cfg_shadow),
+      .o_word_shadow     (word_shadow),
+      .o_enable_shadow   (enable_shadow),
+      .o_resdet_cfg      (resdet_cfg),
+      .o_sweep_cfg       (sweep_cfg),
+      .o_sweep_start     (sweep_start),
+      .i_site_flag       (site_flag),
+      .i_bin_flag        (bin_flag),
+      .i_avg             (bin_avg),
+      .i_res_set         (res_set),
+      .i_res_clear       (res_clear),
+      .i_sweep_done      (sweep_done),
+      .i_sweep_site      (EVENT_INDEX_W'(sweep_site)),
+      .i_sweep_peak_word (sweep_peak_word),
+      .i_sweep_peak_power(sweep_peak_power),
+      .o_telem_cfg       (telem_cfg),
+      .i_package_energy  (package_energy),
+      .i_period_energy   (period_energy),
+      .i_period_current  (period_current),
+      .i_power_short     (power_short),
+      .i_power_long      (power_long),
+      .i_current_avg     (current_avg),
+      .i_domain_energy   (domain_energy),
+      .i_periods         (periods),
+      .i_domain_hot      (domain_hot),
+      .i_trip            (trip),
+      .i_therm_event     (therm_event),
+      .o_cap_cfg         (cap_cfg),
+      .i_budget          (budget),
+      .i_binding         (binding),
+      .i_outputs         (limit_outputs),
+      .i_integral        (limit_integral),
+      .i_limit_event     (limit_event),
       .o_budget_ceil     (budget_ceil),
       .o_boost_quantum   (boost_quantum),
       .o_core_min        (core_min),

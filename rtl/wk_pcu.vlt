@@ -3,21 +3,14 @@
 // The package holds constants for every unit and build, and a given build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/wk_pkg.sv"
 
-// Activity counts and domain temperatures feed telemetry, which is not built in this release
-lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'i_core_events'*"
-lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'i_domain_temp'*"
-
 // The specification ignores APB protection
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'i_pprot'*"
 
-// Calibrated-sample valid feeds the decimator, which is not built in this release
+// The sense unit repeats the last valid sample on the spectrum path itself, so the decimator takes every cycle
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'cal_valid'*"
 
 // No register reports an allocation pass in progress
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'alloc_busy'*"
-
-// The spectrum commit pulse goes to the Goertzel bank, which is not wired in yet
-lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'spec_commit'*"
 
 // Region blocks take the whole bus offset and write word, and each uses only the bits of its own fields
 lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_offset'*"
@@ -25,3 +18,24 @@ lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_wdata'*"
 
 // The index of a resonance-set entry is a site number, so the copy takes only the bits of a site
 lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_log.sv" -match "*'append_index'*"
+
+// Per-core current feeds damping, which is wired in a later change
+lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'core_current'*"
+
+// The allocator starts a fixed cycle after the strobe and takes the budget the capping unit registered
+// in the period before, so it needs no completion pulse
+lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'cap_done'*"
+
+// The detection reference of the testbench reads the bin results at the detection unit's inputs
+public_flat_rd -module "wk_resdet" -var "i_res_valid"
+public_flat_rd -module "wk_resdet" -var "i_res_bin"
+public_flat_rd -module "wk_resdet" -var "i_res"
+public_flat_rd -module "wk_resdet" -var "i_wide_valid"
+public_flat_rd -module "wk_resdet" -var "i_wide_power"
+public_flat_rd -module "wk_resdet" -var "i_wide_ok"
+public_flat_rd -module "wk_resdet" -var "i_wide_tag"
+public_flat_rd -module "wk_resdet" -var "i_site_fault"
+public_flat_rd -module "wk_resdet" -var "i_boundary"
+
+// The testbench finds the event log through one of its signals
+public_flat_rd -module "wk_regs_log" -var "o_read_wait"

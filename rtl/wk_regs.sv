@@ -2,10 +2,15 @@
 
 module wk_regs
   import wk_pkg::*;
+  import wk_resdet_pkg::*;
+  import wk_telem_pkg::*;
+  import wk_cap_pkg::*;
 #(
-    parameter int NUM_CORES = 32,
-    parameter int NUM_SITES = 8,
-    parameter int NUM_BINS  = 8
+    parameter  int NUM_CORES   = 32,
+    parameter  int NUM_SITES   = 8,
+    parameter  int NUM_BINS    = 8,
+    localparam int NUM_ENTRIES = NUM_SITES * NUM_BINS,
+    localparam int BIN_W       = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -43,23 +48,58 @@ module wk_regs
     input  throttle_t    [NUM_DOMAINS-1:0] i_domain_level,
     input  logic         [NUM_DOMAINS-1:0] i_escalate,
 
-    // Spectrum commit
-    output logic o_spec_commit,
-    input  logic i_spec_pending,
+    // Spectrum
+    output logic                            o_spec_commit,
+    input  logic                            i_spec_pending,
+    input  tag_t                            i_spec_tag,
+    input  spec_cfg_t                       i_spec_cfg_active,
+    input  logic        [BLOCK_COUNT_W-1:0] i_block_count,
+    input  logic                            i_res_valid,
+    input  logic        [        BIN_W-1:0] i_res_bin,
+    input  bin_result_t [    NUM_SITES-1:0] i_res,
+    input  logic                            i_wide_valid,
+    input  log_power_t  [    NUM_SITES-1:0] i_wide_power,
+    input  logic        [    NUM_SITES-1:0] i_wide_ok,
+    input  tag_t                            i_wide_tag,
+    output spec_cfg_t                       o_spec_cfg_shadow,
+    output freq_word_t  [  NUM_ENTRIES-1:0] o_word_shadow,
+    output logic        [  NUM_ENTRIES-1:0] o_enable_shadow,
 
-    // Detection events and bin averages
-    input logic       [         NUM_SITES-1:0] i_res_set,
-    input logic       [         NUM_SITES-1:0] i_res_clear,
-    input logic                                i_sweep_done,
-    input logic       [     EVENT_INDEX_W-1:0] i_sweep_site,
-    input log_power_t                          i_sweep_peak_power,
-    input log_power_t [NUM_SITES*NUM_BINS-1:0] i_avg,
+    // Detection
+    output resdet_cfg_t                                   o_resdet_cfg,
+    output sweep_cfg_t                                    o_sweep_cfg,
+    output logic                                          o_sweep_start,
+    input  logic        [    NUM_SITES-1:0]               i_site_flag,
+    input  logic        [    NUM_SITES-1:0][NUM_BINS-1:0] i_bin_flag,
+    input  log_power_t  [    NUM_SITES-1:0][NUM_BINS-1:0] i_avg,
+    input  logic        [    NUM_SITES-1:0]               i_res_set,
+    input  logic        [    NUM_SITES-1:0]               i_res_clear,
+    input  logic                                          i_sweep_done,
+    input  logic        [EVENT_INDEX_W-1:0]               i_sweep_site,
+    input  freq_word_t                                    i_sweep_peak_word,
+    input  log_power_t                                    i_sweep_peak_power,
 
-    // Telemetry and capping events
-    input logic                    i_therm_event,
-    input logic [EVENT_DATA_W-1:0] i_therm_data,
-    input logic                    i_limit_event,
-    input logic [EVENT_DATA_W-1:0] i_limit_data,
+    // Telemetry
+    output telem_cfg_t                            o_telem_cfg,
+    input  logic           [PACKAGE_ENERGY_W-1:0] i_package_energy,
+    input  logic           [ PERIOD_ENERGY_W-1:0] i_period_energy,
+    input  logic           [ PERIOD_ENERGY_W-1:0] i_period_current,
+    input  avg_t                                  i_power_short,
+    input  avg_t                                  i_power_long,
+    input  avg_t                                  i_current_avg,
+    input  domain_energy_t [     NUM_DOMAINS-1:0] i_domain_energy,
+    input  logic           [                31:0] i_periods,
+    input  logic           [     NUM_DOMAINS-1:0] i_domain_hot,
+    input  logic                                  i_trip,
+    input  logic                                  i_therm_event,
+
+    // Capping
+    output cap_cfg_t                    o_cap_cfg,
+    input  budget_t                     i_budget,
+    input  binding_e                    i_binding,
+    input  budget_t  [NUM_LIMITERS-1:0] i_outputs,
+    input  budget_t  [NUM_LIMITERS-1:0] i_integral,
+    input  logic                        i_limit_event,
 
     // Allocation, active loop group
     output budget_t                      o_budget_ceil,
@@ -432,31 +472,118 @@ module wk_regs
       .i_dvfs_status     (i_dvfs_status),
       .i_stray_event     (i_stray_event),
       .i_limit_event     (i_limit_event),
-      .i_limit_data      (i_limit_data),
+      .i_limit_data      (EVENT_DATA_W'(i_binding)),
       .i_therm_event     (i_therm_event),
-      .i_therm_data      (i_therm_data),
+      .i_therm_data      (EVENT_DATA_W'({i_trip, i_domain_hot})),
       .i_avg             (i_avg),
       .o_irq_log         (log_irq),
       .o_irq_drop        (log_drop_irq),
       .o_irq_no_snapshot (no_snapshot_irq)
   );
 
+  wk_regs_spectrum #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_spectrum (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sel          (region_sel[REGION_SPECTRUM]),
+      .i_offset       (addr_offset),
+      .i_wdata        (i_pwdata),
+      .i_write        (region_write[REGION_SPECTRUM]),
+      .i_read         (region_read[REGION_SPECTRUM]),
+      .o_mapped       (region_mapped[REGION_SPECTRUM]),
+      .o_write_legal  (region_legal[REGION_SPECTRUM]),
+      .o_rdata        (region_rdata[REGION_SPECTRUM]),
+      .i_pending      (i_spec_pending),
+      .i_tag          (i_spec_tag),
+      .i_cfg_active   (i_spec_cfg_active),
+      .i_block_count  (i_block_count),
+      .i_res_valid    (i_res_valid),
+      .i_res_bin      (i_res_bin),
+      .i_res          (i_res),
+      .i_wide_valid   (i_wide_valid),
+      .i_wide_power   (i_wide_power),
+      .i_wide_ok      (i_wide_ok),
+      .i_wide_tag     (i_wide_tag),
+      .o_cfg_shadow   (o_spec_cfg_shadow),
+      .o_word_shadow  (o_word_shadow),
+      .o_enable_shadow(o_enable_shadow)
+  );
+
+  wk_regs_detect #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_detect (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_sel             (region_sel[REGION_RESDET]),
+      .i_offset          (addr_offset),
+      .i_wdata           (i_pwdata),
+      .i_write           (region_write[REGION_RESDET]),
+      .i_read            (region_read[REGION_RESDET]),
+      .o_mapped          (region_mapped[REGION_RESDET]),
+      .o_write_legal     (region_legal[REGION_RESDET]),
+      .o_rdata           (region_rdata[REGION_RESDET]),
+      .o_cfg             (o_resdet_cfg),
+      .o_sweep_cfg       (o_sweep_cfg),
+      .o_sweep_start     (o_sweep_start),
+      .i_site_flag       (i_site_flag),
+      .i_bin_flag        (i_bin_flag),
+      .i_avg             (i_avg),
+      .i_sweep_done      (i_sweep_done),
+      .i_sweep_peak_word (i_sweep_peak_word),
+      .i_sweep_peak_power(i_sweep_peak_power)
+  );
+
+  wk_regs_telem u_telem (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sel           (region_sel[REGION_TELEM]),
+      .i_offset        (addr_offset),
+      .i_wdata         (i_pwdata),
+      .i_write         (region_write[REGION_TELEM]),
+      .i_read          (region_read[REGION_TELEM]),
+      .o_mapped        (region_mapped[REGION_TELEM]),
+      .o_write_legal   (region_legal[REGION_TELEM]),
+      .o_rdata         (region_rdata[REGION_TELEM]),
+      .i_apply_loop    (apply_loop),
+      .o_cfg           (o_telem_cfg),
+      .i_package_energy(i_package_energy),
+      .i_period_energy (i_period_energy),
+      .i_period_current(i_period_current),
+      .i_power_short   (i_power_short),
+      .i_power_long    (i_power_long),
+      .i_current_avg   (i_current_avg),
+      .i_domain_energy (i_domain_energy),
+      .i_periods       (i_periods),
+      .i_domain_hot    (i_domain_hot),
+      .i_trip          (i_trip)
+  );
+
+  wk_regs_cap u_cap (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sel        (region_sel[REGION_CAP]),
+      .i_offset     (addr_offset),
+      .i_wdata      (i_pwdata),
+      .i_write      (region_write[REGION_CAP]),
+      .i_read       (region_read[REGION_CAP]),
+      .o_mapped     (region_mapped[REGION_CAP]),
+      .o_write_legal(region_legal[REGION_CAP]),
+      .o_rdata      (region_rdata[REGION_CAP]),
+      .i_apply_loop (apply_loop),
+      .o_cfg        (o_cap_cfg),
+      .i_budget     (i_budget),
+      .i_binding    (i_binding),
+      .i_outputs    (i_outputs),
+      .i_integral   (i_integral)
+  );
+
   // Leave the regions of unbuilt units unmapped
-  assign region_mapped[REGION_SPECTRUM] = 1'b0;
-  assign region_legal[REGION_SPECTRUM]  = 1'b0;
-  assign region_rdata[REGION_SPECTRUM]  = '0;
-  assign region_mapped[REGION_RESDET]   = 1'b0;
-  assign region_legal[REGION_RESDET]    = 1'b0;
-  assign region_rdata[REGION_RESDET]    = '0;
-  assign region_mapped[REGION_DAMP]     = 1'b0;
-  assign region_legal[REGION_DAMP]      = 1'b0;
-  assign region_rdata[REGION_DAMP]      = '0;
-  assign region_mapped[REGION_TELEM]    = 1'b0;
-  assign region_legal[REGION_TELEM]     = 1'b0;
-  assign region_rdata[REGION_TELEM]     = '0;
-  assign region_mapped[REGION_CAP]      = 1'b0;
-  assign region_legal[REGION_CAP]       = 1'b0;
-  assign region_rdata[REGION_CAP]       = '0;
+  assign region_mapped[REGION_DAMP] = 1'b0;
+  assign region_legal[REGION_DAMP]  = 1'b0;
+  assign region_rdata[REGION_DAMP]  = '0;
 
   // Reserve regions 0xB to 0xF
   for (genvar region = 32'(REGION_LOG) + 1; region < NUM_REGIONS; region++) begin : g_reserved
