@@ -31,11 +31,18 @@
 #define WK_PCU_BUILD_BINS_MASK           0x00FF0000u
 #define WK_PCU_IRQ_STATUS                0x0008u
 #define WK_PCU_IRQ_ENABLE                0x000Cu
-#define WK_PCU_IRQ_MASK                  0x0000000Fu
+#define WK_PCU_IRQ_MASK                  0x000007FFu
 #define WK_PCU_IRQ_SENSE_FAULT           (1u << 0)
 #define WK_PCU_IRQ_DVFS_FAULT            (1u << 1)
 #define WK_PCU_IRQ_DROOP_ESCALATE        (1u << 2)
 #define WK_PCU_IRQ_PERIOD                (1u << 3)
+#define WK_PCU_IRQ_RESONANCE             (1u << 4)
+#define WK_PCU_IRQ_SWEEP_DONE            (1u << 5)
+#define WK_PCU_IRQ_THERMAL               (1u << 6)
+#define WK_PCU_IRQ_LIMIT                 (1u << 7)
+#define WK_PCU_IRQ_LOG                   (1u << 8)
+#define WK_PCU_IRQ_LOG_DROP              (1u << 9)
+#define WK_PCU_IRQ_NO_SNAPSHOT           (1u << 10)
 #define WK_PCU_COMMIT                    0x0010u
 #define WK_PCU_COMMIT_SPECTRUM           (1u << 0)
 #define WK_PCU_COMMIT_LOOP               (1u << 1)
@@ -92,6 +99,136 @@
 #define WK_PCU_DROOP_LEVEL_MASK(d)       (0x3u << (2u * (d)))
 #define WK_PCU_DROOP_ESC_STATUS          0x210Cu
 #define WK_PCU_DROOP_ESC_STATUS_MASK     0x000000FFu
+
+/* Spectrum region, entry i = 16 s + b */
+#define WK_PCU_ENTRY(s, b)               (16u * (s) + (b))
+#define WK_PCU_SPEC_CTRL                 0x3000u
+#define WK_PCU_SPEC_CTRL_BLOCK_LOG_SHIFT 0u
+#define WK_PCU_SPEC_CTRL_BLOCK_LOG_MASK  0x0000000Fu
+#define WK_PCU_SPEC_CTRL_WINDOW          (1u << 4)
+#define WK_PCU_SPEC_CTRL_DECIM_SHIFT     8u
+#define WK_PCU_SPEC_CTRL_DECIM_MASK      0x00007F00u
+#define WK_PCU_SPEC_STATUS               0x3004u
+#define WK_PCU_SPEC_STATUS_PENDING       (1u << 0)
+#define WK_PCU_SPEC_STATUS_TAG_SHIFT     8u
+#define WK_PCU_SPEC_STATUS_TAG_MASK      0x0000FF00u
+#define WK_PCU_SPEC_ACTIVE               0x3008u
+#define WK_PCU_BLOCK_COUNT               0x300Cu
+#define WK_PCU_BIN_STRIDE                4u
+#define WK_PCU_BIN_WORD(i)               (0x3400u + WK_PCU_BIN_STRIDE * (i))
+#define WK_PCU_BIN_WORD_WORD_MASK        0x00FFFFFFu
+#define WK_PCU_BIN_WORD_ENABLE           (1u << 31)
+#define WK_PCU_BIN_POWER(i)              (0x3800u + WK_PCU_BIN_STRIDE * (i))
+#define WK_PCU_POWER_WORD_MASK           0x0000FFFFu
+#define WK_PCU_POWER_TAG_SHIFT           16u
+#define WK_PCU_POWER_TAG_MASK            0x00FF0000u
+#define WK_PCU_POWER_OK                  (1u << 24)
+#define WK_PCU_POWER_ARRIVED             (1u << 25)
+#define WK_PCU_WIDE_STRIDE               4u
+#define WK_PCU_WIDE_POWER(s)             (0x3C00u + WK_PCU_WIDE_STRIDE * (s))
+
+/* Detection region */
+#define WK_PCU_RES_CTRL                  0x4000u
+#define WK_PCU_RES_CTRL_SHIFT_MASK       0x00000007u
+#define WK_PCU_RES_SET                   0x4004u
+#define WK_PCU_RES_CLEAR                 0x4008u
+#define WK_PCU_RES_THRESH_MASK           0x0000FFFFu
+#define WK_PCU_RES_COUNT_SHIFT           16u
+#define WK_PCU_RES_COUNT_MASK            0x00FF0000u
+#define WK_PCU_RES_FLAGS                 0x400Cu
+#define WK_PCU_SWEEP_CTRL                0x4010u
+#define WK_PCU_SWEEP_CTRL_SITE_SHIFT     0u
+#define WK_PCU_SWEEP_CTRL_SITE_MASK      0x0000000Fu
+#define WK_PCU_SWEEP_CTRL_BIN_SHIFT      4u
+#define WK_PCU_SWEEP_CTRL_BIN_MASK       0x000000F0u
+#define WK_PCU_SWEEP_CTRL_DWELL_SHIFT    8u
+#define WK_PCU_SWEEP_CTRL_DWELL_MASK     0x0000FF00u
+#define WK_PCU_SWEEP_START               0x4014u
+#define WK_PCU_SWEEP_STEP                0x4018u
+#define WK_PCU_SWEEP_WORD_MASK           0x00FFFFFFu
+#define WK_PCU_SWEEP_COUNT               0x401Cu
+#define WK_PCU_SWEEP_COUNT_MASK          0x00000FFFu
+#define WK_PCU_SWEEP_CMD                 0x4020u
+#define WK_PCU_SWEEP_CMD_START           (1u << 0)
+#define WK_PCU_SWEEP_PEAK_WORD           0x4024u
+#define WK_PCU_SWEEP_PEAK_POWER          0x4028u
+#define WK_PCU_RES_SITE_STRIDE           4u
+#define WK_PCU_RES_BIN_FLAGS(s)          (0x4100u + WK_PCU_RES_SITE_STRIDE * (s))
+#define WK_PCU_RES_AVG(i)                (0x4400u + WK_PCU_BIN_STRIDE * (i))
+#define WK_PCU_RES_AVG_MASK              0x0000FFFFu
+#define WK_PCU_RES_AVG_FLAG              (1u << 16)
+
+/* Damping region, set t (0 normal, 1 tight) of domain d */
+#define WK_PCU_DAMP_CTRL                 0x5000u
+#define WK_PCU_DAMP_CTRL_ENABLE_MASK     0x000000FFu
+#define WK_PCU_DAMP_PULSE                0x5004u
+#define WK_PCU_DAMP_PULSE_LENGTH_SHIFT   0u
+#define WK_PCU_DAMP_PULSE_LENGTH_MASK    0x000000FFu
+#define WK_PCU_DAMP_PULSE_LSPREAD_SHIFT  8u
+#define WK_PCU_DAMP_PULSE_LSPREAD_MASK   0x0000FF00u
+#define WK_PCU_DAMP_PULSE_DSPREAD_SHIFT  16u
+#define WK_PCU_DAMP_PULSE_DSPREAD_MASK   0x00FF0000u
+#define WK_PCU_DAMP_TIGHT                0x5008u
+#define WK_PCU_DAMP_SET(d, t)            (0x5100u + 32u * (d) + 16u * (t))
+#define WK_PCU_DAMP_RATE(d, t)           (WK_PCU_DAMP_SET(d, t) + 0x0u)
+#define WK_PCU_DAMP_RATE_MAIN_SHIFT      0u
+#define WK_PCU_DAMP_RATE_MAIN_MASK       0x000003FFu
+#define WK_PCU_DAMP_RATE_PEAK_SHIFT      16u
+#define WK_PCU_DAMP_RATE_PEAK_MASK       0x03FF0000u
+#define WK_PCU_DAMP_MAIN_DEPTH(d, t)     (WK_PCU_DAMP_SET(d, t) + 0x4u)
+#define WK_PCU_DAMP_PEAK_DEPTH(d, t)     (WK_PCU_DAMP_SET(d, t) + 0x8u)
+#define WK_PCU_DAMP_DEPTH_MASK           0x000FFFFFu
+
+/* Telemetry region */
+#define WK_PCU_TELEM_WEIGHT              0x6000u
+#define WK_PCU_TELEM_WEIGHT_SHIFT(k)     (4u * (k))
+#define WK_PCU_TELEM_WEIGHT_MASK(k)      (0xFu << (4u * (k)))
+#define WK_PCU_TELEM_WINDOW              0x6004u
+#define WK_PCU_TELEM_WINDOW_SHORT_SHIFT  0u
+#define WK_PCU_TELEM_WINDOW_SHORT_MASK   0x0000001Fu
+#define WK_PCU_TELEM_WINDOW_LONG_SHIFT   8u
+#define WK_PCU_TELEM_WINDOW_LONG_MASK    0x00001F00u
+#define WK_PCU_TELEM_WINDOW_CURRENT_SHIFT 16u
+#define WK_PCU_TELEM_WINDOW_CURRENT_MASK 0x001F0000u
+#define WK_PCU_THERM_CTRL                0x6008u
+#define WK_PCU_THERM_CTRL_ENABLE_MASK    0x000000FFu
+#define WK_PCU_THERM_LIMIT               0x600Cu
+#define WK_PCU_THERM_LIMIT_TRIP_SHIFT    0u
+#define WK_PCU_THERM_LIMIT_TRIP_MASK     0x000003FFu
+#define WK_PCU_THERM_LIMIT_HYST_SHIFT    16u
+#define WK_PCU_THERM_LIMIT_HYST_MASK     0x03FF0000u
+#define WK_PCU_THERM_STATUS              0x6010u
+#define WK_PCU_THERM_STATUS_HOT_MASK     0x000000FFu
+#define WK_PCU_THERM_STATUS_TRIP         (1u << 8)
+#define WK_PCU_TELEM_PERIODS             0x6014u
+#define WK_PCU_ENERGY_LO                 0x6018u
+#define WK_PCU_ENERGY_HI                 0x601Cu
+#define WK_PCU_PERIOD_ENERGY             0x6020u
+#define WK_PCU_PERIOD_CURRENT            0x6024u
+#define WK_PCU_POWER_SHORT               0x6028u
+#define WK_PCU_POWER_LONG                0x602Cu
+#define WK_PCU_CURRENT_AVG               0x6030u
+#define WK_PCU_DOMAIN_ENERGY(d)          (0x6100u + WK_PCU_DOMAIN_STRIDE * (d))
+#define WK_PCU_DOMAIN_ENERGY_MASK        0x007FFFFFu
+
+/* Capping region, limiter j: 0 short power, 1 long power, 2 current */
+#define WK_PCU_CAP_STRIDE                16u
+#define WK_PCU_CAP_LIMIT(j)              (0x7000u + WK_PCU_CAP_STRIDE * (j))
+#define WK_PCU_CAP_LIMIT_MASK            0x003FFFFFu
+#define WK_PCU_CAP_LIMIT_ENABLE          (1u << 31)
+#define WK_PCU_CAP_KP(j)                 (0x7004u + WK_PCU_CAP_STRIDE * (j))
+#define WK_PCU_CAP_KP_MASK               0x0000FFFFu
+#define WK_PCU_CAP_KI(j)                 (0x7008u + WK_PCU_CAP_STRIDE * (j))
+#define WK_PCU_CAP_KI_MASK               0x0000FFFFu
+#define WK_PCU_CAP_KI_SHIFT_SHIFT        16u
+#define WK_PCU_CAP_KI_SHIFT_MASK         0x001F0000u
+#define WK_PCU_CAP_OUTPUT(j)             (0x700Cu + WK_PCU_CAP_STRIDE * (j))
+#define WK_PCU_CAP_EMERGENCY             0x7040u
+#define WK_PCU_CAP_STATUS                0x7044u
+#define WK_PCU_CAP_STATUS_BUDGET_MASK    0x003FFFFFu
+#define WK_PCU_CAP_STATUS_BINDING_SHIFT  24u
+#define WK_PCU_CAP_STATUS_BINDING_MASK   0x07000000u
+#define WK_PCU_CAP_INTEGRAL(j)           (0x7050u + 4u * (j))
 
 /* Allocation region */
 #define WK_PCU_BUDGET_CEIL               0x8000u
@@ -162,6 +299,52 @@
 #define WK_PCU_VF_POWER_POWER_MASK       0x0000FFFFu
 #define WK_PCU_VF_POWER_SCALE_SHIFT      16u
 #define WK_PCU_VF_POWER_SCALE_MASK       0xFFFF0000u
+
+/* Event log region */
+#define WK_PCU_LOG_DATA_LO               0xA000u
+#define WK_PCU_LOG_DATA_HI               0xA004u
+#define WK_PCU_LOG_COUNT                 0xA008u
+#define WK_PCU_LOG_COUNT_MASK            0x000000FFu
+#define WK_PCU_LOG_DROP                  0xA00Cu
+#define WK_PCU_LOG_NO_SNAPSHOT           0xA010u
+#define WK_PCU_LOG_COUNTER_MASK          0x0000FFFFu
+#define WK_PCU_SNAP_RELEASE              0xA014u
+#define WK_PCU_SNAP_RELEASE_SLOT_MASK    0x000000FFu
+#define WK_PCU_SNAP_STATUS               0xA018u
+#define WK_PCU_SNAP_STATUS_RESERVED_SHIFT 0u
+#define WK_PCU_SNAP_STATUS_RESERVED_MASK 0x000001FFu
+#define WK_PCU_SNAP_STATUS_READ_SHIFT    16u
+#define WK_PCU_SNAP_STATUS_READ_MASK     0x01FF0000u
+#define WK_PCU_SNAP_STATUS_COPY_BUSY     (1u << 31)
+#define WK_PCU_SNAP_INFO                 0xA01Cu
+#define WK_PCU_SNAP_INFO_WORDS_SHIFT     0u
+#define WK_PCU_SNAP_INFO_WORDS_MASK      0x000000FFu
+#define WK_PCU_SNAP_INFO_SLOTS_SHIFT     16u
+#define WK_PCU_SNAP_INFO_SLOTS_MASK      0x01FF0000u
+#define WK_PCU_SNAP_WORD(a)              (0xA400u + 4u * (a))
+#define WK_PCU_SNAP_WORDS                256u
+
+/* Event log entry, LOG_DATA_LO fields */
+#define WK_PCU_LOG_ENTRY_DATA_SHIFT      0u
+#define WK_PCU_LOG_ENTRY_DATA_MASK       0x0000FFFFu
+#define WK_PCU_LOG_ENTRY_INDEX_SHIFT     16u
+#define WK_PCU_LOG_ENTRY_INDEX_MASK      0x00FF0000u
+#define WK_PCU_LOG_ENTRY_TYPE_SHIFT      24u
+#define WK_PCU_LOG_ENTRY_TYPE_MASK       0xFF000000u
+#define WK_PCU_LOG_ENTRY_SLOT_MASK       0x000000FFu
+#define WK_PCU_LOG_ENTRY_NO_SNAPSHOT     (1u << 8)
+
+/* Event log entry types */
+#define WK_PCU_EVENT_NONE                0u
+#define WK_PCU_EVENT_SENSE_FAULT         1u
+#define WK_PCU_EVENT_DROOP_ESCALATE      2u
+#define WK_PCU_EVENT_RES_SET             3u
+#define WK_PCU_EVENT_RES_CLEAR           4u
+#define WK_PCU_EVENT_SWEEP_DONE          5u
+#define WK_PCU_EVENT_DVFS_FAULT          6u
+#define WK_PCU_EVENT_DVFS_STRAY          7u
+#define WK_PCU_EVENT_LIMIT               8u
+#define WK_PCU_EVENT_THERMAL             9u
 
 /* DVFS fault causes */
 #define WK_PCU_CAUSE_NONE                0u
