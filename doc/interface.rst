@@ -1406,14 +1406,13 @@ timestamp of the cycle that this edge ends.
      - 8 ``LIMIT``
      - 0
      - the limit that now binds
-     - the edge that ends the cycle of the limit event, the cycle after the
-       binding input changes
+     - the edge that ends the cycle of the limit event (see `Budget`_)
    * - ``3S + 19``
      - 9 ``THERMAL``
      - 0
      - [7:0] hot domains, [8] trip, as they are after the change
-     - the edge that ends the cycle of the thermal event, which the trip or
-       a hot-domain bit changing raises
+     - the edge that ends the cycle of the thermal event (see
+       `Temperature and trip`_)
 
 There are ``NUM_SOURCES = 3S + 20`` sources. Interrupt status bits of the
 same events are set at the same edges, except ``DVFS_FAULT``, which is set one
