@@ -19,6 +19,7 @@ PASSBAND = (0.01, 0.40)
 FLOOR_MARGIN_DB = 20.0
 LOBE_DB = 10.0
 FAULT_MARGIN = 1024
+SETTLED_SAMPLES = 1024
 
 
 def tone_word(amplitude):
@@ -31,6 +32,7 @@ class Run:
         self.segments = []
         self.blocks = []
         self.faults = []
+        self.restarts = [0]
         self.notes = []
         current = None
         with open(path) as handle:
@@ -53,6 +55,8 @@ class Run:
                     current["res"][(site, index)] = tuple(int(w) for w in words[3:7])
                 elif key == "wide":
                     current["wide"][int(words[1])] = tuple(int(w) for w in words[2:5])
+                elif key == "restart":
+                    self.restarts.append(int(words[1]))
                 elif key == "fault":
                     self.faults.append(tuple(int(w) for w in words[1:4]))
                 elif key == "note":
@@ -98,6 +102,8 @@ def main():
     worst_n = defaultdict(float)
     worst_r = defaultdict(float)
     worst_w = defaultdict(float)
+    settled_n = defaultdict(float)
+    settled_r = defaultdict(float)
     wide_worst = 0.0
     checked = 0
     quiet_checked = 0
@@ -209,6 +215,10 @@ def main():
                 worst_n[length] = max(worst_n[length], abs(error_db))
                 worst_r[ratio] = max(worst_r[ratio], abs(error_db))
                 worst_w[window] = max(worst_w[window], abs(error_db))
+                restart = max(r for r in run.restarts if r <= first) if first >= 0 else 0
+                if first - restart >= SETTLED_SAMPLES * ratio:
+                    settled_n[length] = max(settled_n[length], abs(error_db))
+                    settled_r[ratio] = max(settled_r[ratio], abs(error_db))
                 if abs(error_db) > TOLERANCE_DB:
                     errors.append(f"{label}: site {site} word {word} ({frequency:.6f}) read {power}, "
                                   f"reference {expected:.1f}, error {error_db:+.3f} dB")
@@ -252,6 +262,8 @@ def main():
     for window in sorted(worst_w):
         print(f"check_results: window {'on' if window else 'off'}, worst {worst_w[window]:.3f} dB")
     print(f"check_results: worst wideband error {wide_worst:.3f} dB")
+    print(f"check_results: blocks starting {SETTLED_SAMPLES} samples or more after a ratio change: "
+          + ", ".join(f"N {n} {settled_n[n]:.3f} dB" for n in sorted(settled_n)))
     print(f"check_results: {checked} bin results checked against the reference, "
           f"{quiet_checked} against a quiet limit")
     if checked == 0 and not quiet_checked:
@@ -259,6 +271,7 @@ def main():
     if args.summary:
         with open(args.summary, "w") as handle:
             json.dump({"worst_n": worst_n, "worst_r": worst_r, "worst_window": worst_w,
+                       "settled_n": settled_n, "settled_r": settled_r,
                        "wide": wide_worst, "checked": checked, "errors": len(errors)}, handle)
     # Sites and bins that repeat the case's own print the same line, so print each once
     unique = list(dict.fromkeys(errors))

@@ -1,0 +1,24 @@
+# Spectrum chain testbench, as tb_spectrum_<sites><bins> (two digits each) or
+# tb_spectrum for 16 sites of 16 bins
+
+SPECTRUM_TB_DEPS := $(RTL_SOURCES) $(wildcard dv/tb/spectrum/* dv/tb/common/* dv/spectrum/*)
+
+# Build one chain: sites, bins, folder
+define spectrum_tb_build
+	@mkdir -p $(@D)
+	@rm -f $@
+	@echo "build: $3"
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_spectrum_chain -GNUM_SITES=$1 -GNUM_BINS=$2 $(WAIVERS) \
+	  -F rtl/wk_pcu.f dv/tb/spectrum/wk_spectrum_chain.sv \
+	  -CFLAGS "$(CXX_FLAGS) -O2 -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"" \
+	  -Mdir $(@D) -o tb_spectrum $(ROOT)/dv/tb/spectrum/tb_spectrum.cpp \
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
+endef
+
+$(BUILD)/tb_spectrum/tb_spectrum: $(SPECTRUM_TB_DEPS)
+	$(call spectrum_tb_build,16,16,tb_spectrum)
+
+$(BUILD)/tb_spectrum_%/tb_spectrum: $(SPECTRUM_TB_DEPS)
+	$(call spectrum_tb_build,$(shell echo $* | cut -c1-2 | sed 's/^0//'),$(shell echo $* | cut -c3-4 | sed 's/^0//'),tb_spectrum_$*)
