@@ -128,6 +128,7 @@ void Model::reset_state() {
   cap_.reset();
   binding_ = 0;
   limit_due_ = false;
+  limit_changed_ = false;
 
   apb_ = Apb::kIdle;
   apb_error_ = false;
@@ -397,7 +398,8 @@ void Model::step(const PortSample& s) {
   period_due_ = false;
   if (telem_.thermal_event()) irq_events_ |= kIrqThermal;
   if (limit_due_) irq_events_ |= kIrqLimit;
-  limit_due_ = false;
+  limit_due_ = limit_changed_;
+  limit_changed_ = false;
 
   // APB response from the state before the edge
   step_apb(s);
@@ -441,9 +443,9 @@ void Model::step(const PortSample& s) {
   if (write_now_) apply_write(apb_address_, apb_data_);
   write_now_ = false;
 
-  // A change of the binding input raises a limit event in the next cycle
+  // A new binding input raises a limit event in the cycle after the first cycle it shows
   const uint8_t binding = cap_budget().binding;
-  if (binding != binding_) limit_due_ = true;
+  if (binding != binding_) limit_changed_ = true;
   binding_ = binding;
 
   // Hardware sets win over clears

@@ -288,6 +288,7 @@ class Model {
   CapRef cap_;
   uint8_t binding_ = 0;
   bool limit_due_ = false;
+  bool limit_changed_ = false;
 
   // Events of the edge in progress
   uint16_t irq_events_ = 0;
