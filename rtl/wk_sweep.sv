@@ -62,17 +62,25 @@ module wk_sweep
   steps_t                  count;
   logic                    issue;
   logic                    block_last;
+  logic                    dwell_one_r;
+  freq_word_t              step_r;
 
   assign site  = SITE_W'(i_cfg.site);
   assign bin   = BIN_W'(i_cfg.bin);
   assign dwell = (i_cfg.dwell == '0) ? dwell_t'(1) : i_cfg.dwell;
   assign count = (i_cfg.count == '0) ? steps_t'(1) : i_cfg.count;
 
+  // Keep copies of the settings, which hold still while a sweep runs
+  always_ff @(posedge i_clk) begin
+    dwell_one_r <= (dwell == dwell_t'(1));
+    step_r      <= i_cfg.step;
+  end
+
   // Blocks of the step left after the block that starts now
   always_comb begin
     block_last = 1'b0;
     if (apply_pending_r) begin
-      block_last = (dwell == dwell_t'(1));
+      block_last = dwell_one_r;
     end else if (block_counts_r && (blocks_left_r != '0)) begin
       block_last = (blocks_left_r == dwell_t'(1));
     end
@@ -108,7 +116,7 @@ module wk_sweep
       done_r <= 1'b0;
       if (issue) begin
         load_word_r  <= next_word_r;
-        next_word_r  <= next_word_r + i_cfg.step;
+        next_word_r  <= next_word_r + step_r;
         steps_left_r <= steps_left_r - steps_t'(1);
       end
 
