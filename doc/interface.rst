@@ -755,9 +755,10 @@ Every core has a pulse generator and a 16-bit LFSR ``v``. The LFSR of core
 65,535).
 
 A generator is idle after reset. A request at an edge ``e`` at which the
-generator is idle arms it. From the LFSR value before the step, the delay is
-``d = v[7:0] AND DELAY_SPREAD`` and the length is ``L = LENGTH + (v[15:8] AND
-LENGTH_SPREAD)``, and the LFSR steps at edge ``e``. If ``L`` is 0 the
+generator is idle arms it. From the LFSR value before the step and ``DAMP_PULSE`` as it is in
+the cycle before edge ``e``, the delay is ``d = v[7:0] AND DELAY_SPREAD`` and
+the length is ``L = LENGTH + (v[15:8] AND LENGTH_SPREAD)``, and the LFSR steps
+at edge ``e``. If ``L`` is 0 the
 generator stays idle. Otherwise ``o_damp_pulse`` of the core is high in the
 ``L`` cycles that follow edges ``e + d`` to ``e + d + L - 1``, and the
 generator is idle again from edge ``e + d + L + 1`` on. A request at any
