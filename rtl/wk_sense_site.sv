@@ -26,12 +26,14 @@ module wk_sense_site
   localparam int MULTIPLE_W = CAL_GAIN_W + 2;
   localparam int GAIN_HALF_W = CAL_GAIN_W / 2;
   localparam int HALF_PRODUCT_W = CAL_OFFSET_W + GAIN_HALF_W + 1;
+  localparam int NEG_POINT_W = CAL_FULL_W - CAL_GAIN_FRAC;
   localparam logic signed [CAL_FULL_W-1:0] ROUND_HALF = CAL_FULL_W'(1) <<< (CAL_GAIN_FRAC - 1);
   localparam logic [FAULT_CNT_W-1:0] COUNT_MAX = '1;
   localparam cal_t CAL_MAX = '1;
 
   typedef logic signed [CAL_FULL_W-1:0] full_t;
   typedef logic [POINT_W-1:0] point_t;
+  typedef logic [NEG_POINT_W-1:0] neg_point_t;
   typedef logic [FAULT_CNT_W-1:0] count_t;
 
   // Preparation stages
@@ -49,9 +51,9 @@ module wk_sense_site
   full_t                                              bias_nxt;
   full_t                                              bias_r;
   point_t      [     NUM_FLAGS-1:0]                   trip_nxt;
-  point_t      [     NUM_FLAGS-1:0]                   trip_r;
+  neg_point_t  [     NUM_FLAGS-1:0]                   trip_r;
   point_t      [     NUM_FLAGS-1:0]                   release_nxt;
-  point_t      [     NUM_FLAGS-1:0]                   release_r;
+  neg_point_t  [     NUM_FLAGS-1:0]                   release_r;
   logic        [  CAL_THRESH_W-1:0]                   reference;
   logic        [     NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
   logic        [     NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
@@ -85,14 +87,23 @@ module wk_sense_site
   // Calibration stage
   logic        [      2*DIGITS-1:0]                   code_digits;
   full_t       [        DIGITS-1:0]                   rows;
-  full_t                                              full_nxt;
-  full_t                                              full_r;
+  full_t       [               5:0]                   partial;
+  full_t                                              cal_sum_nxt;
+  full_t                                              cal_carry_nxt;
+  full_t                                              cal_sum_r;
+  full_t                                              cal_carry_r;
   logic                                               valid_full_r;
   logic                                               healthy_full_r;
 
   // Comparator and output stage
   logic        [     NUM_FLAGS-1:0]                   below_trip;
   logic        [     NUM_FLAGS-1:0]                   above_release;
+  full_t       [     NUM_FLAGS-1:0]                   trip_sum;
+  full_t       [     NUM_FLAGS-1:0]                   trip_carry;
+  full_t       [     NUM_FLAGS-1:0]                   release_sum;
+  full_t       [     NUM_FLAGS-1:0]                   release_carry;
+  full_t       [     NUM_FLAGS-1:0]                   trip_diff;
+  full_t       [     NUM_FLAGS-1:0]                   release_diff;
   logic        [     NUM_FLAGS-1:0]                   flags_nxt;
   logic        [     NUM_FLAGS-1:0]                   flags_r;
   logic signed [     CAL_INT_W-1:0]                   cal_int;
@@ -142,8 +153,10 @@ module wk_sense_site
       gain_r <= gain_early_r;
       gain_triple_r <= MULTIPLE_W'(gain_early_r) + MULTIPLE_W'({gain_early_r, 1'b0});
       bias_r <= bias_nxt;
-      trip_r <= trip_early_r;
-      release_r <= release_early_r;
+      for (int k = 0; k < NUM_FLAGS; k++) begin
+        trip_r[k] <= -NEG_POINT_W'(trip_early_r[k]);
+        release_r[k] <= -NEG_POINT_W'(release_early_r[k]);
+      end
     end
   end
 
@@ -221,6 +234,13 @@ module wk_sense_site
     end
   end
 
+  // Add three rows into a sum and a carry row
+  function automatic void compress(input full_t a, input full_t b, input full_t c,
+                                   output full_t sum, output full_t carry);
+    sum   = a ^ b ^ c;
+    carry = ((a & b) | (a & c) | (b & c)) <<< 1;
+  endfunction
+
   // Calibrate at full precision
   // Select one row of 0, 1, 2 or 3 times the gain per code digit, and add the
   // prepared constant as one more row of the same sum
@@ -235,29 +255,43 @@ module wk_sense_site
         default: rows[digit] = full_t'(gain_triple_r) <<< (2 * digit);
       endcase
     end
-    full_nxt = bias_r;
-    for (int digit = 0; digit < DIGITS; digit++) begin
-      full_nxt = full_nxt + rows[digit];
-    end
+  end
+
+  // Keep the sum in carry-save form at this edge, because a carry chain here
+  // would not fit the cycle; the comparators resolve it
+  always_comb begin
+    compress(bias_r, rows[0], rows[1], partial[0], partial[1]);
+    compress(rows[2], rows[3], rows[4], partial[2], partial[3]);
+    compress(partial[0], partial[1], partial[2], partial[4], partial[5]);
+    compress(partial[4], partial[5], partial[3], cal_sum_nxt, cal_carry_nxt);
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      full_r <= '0;
+      cal_sum_r <= '0;
+      cal_carry_r <= '0;
       valid_full_r <= 1'b0;
       healthy_full_r <= 1'b0;
     end else begin
-      full_r <= full_nxt;
+      cal_sum_r <= cal_sum_nxt;
+      cal_carry_r <= cal_carry_nxt;
       valid_full_r <= valid_r;
       healthy_full_r <= healthy_r;
     end
   end
 
   // Compare against the scaled trip and release points
+  // Add the negated point to the carry-save pair and take the sign of one
+  // carry chain; the difference always fits the full width
   always_comb begin
     for (int k = 0; k < NUM_FLAGS; k++) begin
-      below_trip[k] = full_r < $signed({2'b00, trip_r[k], CAL_GAIN_FRAC'(0)});
-      above_release[k] = full_r >= $signed({2'b00, release_r[k], CAL_GAIN_FRAC'(0)});
+      compress(cal_sum_r, cal_carry_r, {trip_r[k], CAL_GAIN_FRAC'(0)}, trip_sum[k], trip_carry[k]);
+      compress(cal_sum_r, cal_carry_r, {release_r[k], CAL_GAIN_FRAC'(0)}, release_sum[k],
+               release_carry[k]);
+      trip_diff[k] = trip_sum[k] + trip_carry[k];
+      release_diff[k] = release_sum[k] + release_carry[k];
+      below_trip[k] = trip_diff[k][CAL_FULL_W-1];
+      above_release[k] = !release_diff[k][CAL_FULL_W-1];
     end
   end
 
@@ -274,7 +308,7 @@ module wk_sense_site
   end
 
   // Round and saturate for the spectrum path
-  assign cal_int = full_r[CAL_FULL_W-1:CAL_GAIN_FRAC];
+  assign cal_int = CAL_INT_W'((cal_sum_r + cal_carry_r) >>> CAL_GAIN_FRAC);
 
   always_comb begin
     if (cal_int < 0) begin
