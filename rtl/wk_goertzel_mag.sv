@@ -30,7 +30,7 @@ module wk_goertzel_mag
   localparam int MANT_EXP = GSTATE_W - MANT_W;
   localparam int SQUARE_W = 2 * MANT_W;
   localparam int SUM_W = SQUARE_W + 1;
-  localparam int CROSS_DROP = 16;
+  localparam int CROSS_DROP = 20;
   localparam int CROSS_W = SQUARE_W - CROSS_DROP;
   localparam int CROSS_LOW_W = CROSS_W / 2 + 1;
   localparam int POWER_FRAC = COEF_FRAC - CROSS_DROP;
