@@ -125,6 +125,7 @@ void Model::reset_state() {
   stray_sum_ = stray_any_ = 0;
   dvfs_.fill(Sequencer());
   telem_.reset();
+  spectrum_.reset();
   cap_.reset();
   binding_ = 0;
   limit_due_ = false;
@@ -439,6 +440,9 @@ void Model::step(const PortSample& s) {
       vf_pending_ = false;
     }
   }
+
+  // Spectrum blocks and applies, before a write of this edge
+  spectrum_.edge(static_cast<int64_t>(timestamp_));
 
   if (write_now_) apply_write(apb_address_, apb_data_);
   write_now_ = false;
@@ -872,7 +876,10 @@ bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const 
   const uint16_t offset = address & 0xFFF;
   switch (region) {
     case 0x0:
+      if (offset == 0x010 && (data & 1) && spectrum_.pending()) return true;
       return !(offset == 0x008 || offset == 0x00C || offset == 0x010);
+    case 0x3:
+      return spectrum_.write_error(offset, data);
     case 0x1:
       if (offset >= 0x800) return offset == 0x818;
       return (offset & 0x1F) == 0x010;
@@ -910,6 +917,7 @@ void Model::apply_write(uint16_t address, uint32_t data) {
       }
       if (offset == 0x00C) irq_enable_ = data & kIrqMask;
       if (offset == 0x010 && (data & 2)) loop_pending_ = true;
+      if (offset == 0x010 && (data & 1)) spectrum_.commit(static_cast<int64_t>(timestamp_));
       break;
     case 0x1:
       if (offset < 0x800) {
@@ -949,6 +957,9 @@ void Model::apply_write(uint16_t address, uint32_t data) {
       if (offset == 0x100) esc_time_ = data & 0xFFFF;
       if (offset == 0x104) hold_time_ = data & 0xFFFF;
       if (offset == 0x10C) esc_status_ &= ~(data & 0xFF);
+      break;
+    case 0x3:
+      spectrum_.write(offset, data);
       break;
     case 0x6:
       telem_.write(offset, data);
@@ -1058,7 +1069,7 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
         case 0x004: return kNumCores | (kNumSites << 8) | (kNumBins << 16);
         case 0x008: return irq_status_;
         case 0x00C: return irq_enable_;
-        case 0x010: return loop_pending_ ? 2u : 0u;
+        case 0x010: return (loop_pending_ ? 2u : 0u) | (spectrum_.pending() ? 1u : 0u);
         case 0x018: return static_cast<uint32_t>(timestamp_);
         case 0x01C: return timestamp_high_;
         case 0x020: return thermal_[2] ? 1u : 0u;
@@ -1113,6 +1124,13 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
         case 0x10C: return esc_status_;
       }
       break;
+
+    case 0x3: {
+      bool spectrum_mapped = false;
+      const uint32_t value = spectrum_.read(offset, &spectrum_mapped, mask);
+      if (spectrum_mapped) return value;
+      break;
+    }
 
     case 0x6: {
       uint32_t value = 0;

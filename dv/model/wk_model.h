@@ -8,6 +8,7 @@
 
 #include "alloc_ref.h"
 #include "cap_ref.h"
+#include "spectrum_regs.h"
 #include "telem_ref.h"
 #include "ports.h"
 
@@ -42,6 +43,8 @@ class Model {
   // Telemetry and capping
   uint16_t core_current(int core) const { return telem_.core_current(core); }
   const TelemRef& telem() const { return telem_; }
+  SpectrumRegs& spectrum() { return spectrum_; }
+  const SpectrumRegs& spectrum() const { return spectrum_; }
   const CapRef& cap() const { return cap_; }
   CapBudget cap_budget() const { return cap_.budget(budget_active_, telem_.trip()); }
   bool limit_event() const { return limit_due_; }
@@ -285,6 +288,7 @@ class Model {
 
   // Telemetry and capping
   TelemRef telem_;
+  SpectrumRegs spectrum_;
   CapRef cap_;
   uint8_t binding_ = 0;
   bool limit_due_ = false;
