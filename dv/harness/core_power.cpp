@@ -130,7 +130,7 @@ PowerSetup power_setup_from(Context& ctx) {
 
 void power_bring_up(Context& ctx, const PowerSetup& setup) {
   Bringup b;
-  b.table = power_table();
+  b.table = setup.table;
   b.budget = setup.ceiling;
   b.level = setup.level;
   for (int d = 0; d < kNumDomains; ++d) ctx.plants.set_domain(d, b.table[0].vid, b.table[0].ratio);
@@ -139,7 +139,7 @@ void power_bring_up(Context& ctx, const PowerSetup& setup) {
   program_vf(ctx, b.table);
 
   // Telemetry weights and windows
-  ctx.write_ok(kTelemWeight, kPowerWeights);
+  ctx.write_ok(kTelemWeight, setup.weights);
   ctx.write_ok(kTelemWindow, static_cast<uint32_t>(setup.window_short | (setup.window_long << 8) |
                                                    (setup.window_current << 16)));
 

@@ -116,6 +116,8 @@ struct PowerSetup {
   uint32_t emergency = 5000;
   uint32_t kp = 0x100;
   int level = 7;
+  uint32_t weights = kPowerWeights;
+  VfTable table = power_table();
 };
 
 PowerSetup power_setup_from(Context& ctx);
