@@ -26,13 +26,14 @@ module wk_cap
     output budget_t  [NUM_LIMITERS-1:0] o_integral
 );
 
-  // Step plan: errors at step 0, gain products issued in steps 1 to 6 (KP
-  // then KI of each limiter), outputs published at step 32 and integrators
-  // rewritten at step 33, which puts both at fixed edges after the strobe
+  // Step plan: averages held at step 0, errors at step 1, gain products
+  // issued in steps 2 to 7 (KP then KI of each limiter), outputs published
+  // at step 32 and integrators rewritten at step 33, which puts both at
+  // fixed edges after the strobe
   localparam int STEP_W = 6;
-  localparam int MUL_LATENCY = 3;
-  localparam logic [STEP_W-1:0] STEP_ISSUE_FIRST = STEP_W'(1);
-  localparam logic [STEP_W-1:0] STEP_ISSUE_LAST = STEP_W'(2 * NUM_LIMITERS);
+  localparam int MUL_LATENCY = 4;
+  localparam logic [STEP_W-1:0] STEP_ISSUE_FIRST = STEP_W'(2);
+  localparam logic [STEP_W-1:0] STEP_ISSUE_LAST = STEP_ISSUE_FIRST + STEP_W'(2 * NUM_LIMITERS - 1);
   localparam logic [STEP_W-1:0] STEP_TAKE_FIRST = STEP_ISSUE_FIRST + STEP_W'(MUL_LATENCY);
   localparam logic [STEP_W-1:0] STEP_TAKE_LAST = STEP_ISSUE_LAST + STEP_W'(MUL_LATENCY);
   localparam logic [STEP_W-1:0] STEP_PUBLISH = STEP_W'(32);
@@ -45,6 +46,8 @@ module wk_cap
   logic     [NUM_LIMITERS-1:0][ERROR_W-1:0] error;
   logic     [NUM_LIMITERS-1:0]              take_p;
   logic     [NUM_LIMITERS-1:0]              take_k;
+  logic     [NUM_LIMITERS-1:0]              take_p_nxt;
+  logic     [NUM_LIMITERS-1:0]              take_k_nxt;
   logic     [NUM_LIMITERS-1:0]              binding_lane;
   budget_t  [NUM_LIMITERS-1:0]              outputs;
 
@@ -104,19 +107,30 @@ module wk_cap
       .o_product(product)
   );
 
-  // Route each product to its lane
+  // Route each product to its lane, decoded a step ahead so that the lane
+  // enables come straight from flops
   always_comb begin
     logic [STEP_W-1:0] offset;
-    offset = step_r - STEP_TAKE_FIRST;
-    take_p = '0;
-    take_k = '0;
-    if ((step_r >= STEP_TAKE_FIRST) && (step_r <= STEP_TAKE_LAST)) begin
+    offset = step_r - (STEP_TAKE_FIRST - 1'b1);
+    take_p_nxt = '0;
+    take_k_nxt = '0;
+    if ((step_r >= STEP_TAKE_FIRST - 1'b1) && (step_r < STEP_TAKE_LAST)) begin
       for (int lane = 0; lane < NUM_LIMITERS; lane++) begin
         if (offset[STEP_W-1:1] == (STEP_W - 1)'(lane)) begin
-          take_p[lane] = !offset[0];
-          take_k[lane] = offset[0];
+          take_p_nxt[lane] = !offset[0];
+          take_k_nxt[lane] = offset[0];
         end
       end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      take_p <= '0;
+      take_k <= '0;
+    end else begin
+      take_p <= take_p_nxt;
+      take_k <= take_k_nxt;
     end
   end
 

@@ -39,6 +39,8 @@ module wk_cap_pi
   localparam budget_t OUTPUT_MAX = '1;
 
   logic    [  ERROR_W-1:0] error_r;
+  logic    [    AVG_W-1:0] average_r;
+  logic                    capture_r;
   logic                    negative_r;
   logic    [PRODUCT_W-1:0] prop_r;
   logic    [PRODUCT_W-1:0] integ_step_r;
@@ -51,19 +53,29 @@ module wk_cap_pi
   budget_t                 output_r;
   logic    [  INTEG_W-1:0] integ_r;
 
-  // Error magnitude and sign, saturated
+  // Hold the average, then form the error magnitude and sign, saturated
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      average_r <= '0;
+      capture_r <= 1'b0;
+    end else begin
+      capture_r <= i_capture;
+      if (i_capture) average_r <= i_average;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       error_r    <= '0;
       negative_r <= 1'b0;
-    end else if (i_capture) begin
+    end else if (capture_r) begin
       logic [DIFF_W-1:0] up;
       logic [DIFF_W-1:0] down;
       logic [DIFF_W-1:0] limit;
       logic [DIFF_W-1:0] magnitude;
       limit = DIFF_W'({i_limit, LIMIT_FRAC'(0)});
-      up = limit - {1'b0, i_average};
-      down = {1'b0, i_average} - limit;
+      up = limit - {1'b0, average_r};
+      down = {1'b0, average_r} - limit;
       magnitude = up[DIFF_W-1] ? down : up;
       negative_r <= up[DIFF_W-1];
       error_r <= (magnitude > DIFF_W'(ERROR_MAX)) ? ERROR_MAX : magnitude[ERROR_W-1:0];

@@ -1,4 +1,4 @@
-// Pipelined 24 x 16 multiplier
+// Pipelined multiplier
 
 module wk_telem_mul #(
     parameter int A_W = 24,
@@ -11,44 +11,52 @@ module wk_telem_mul #(
     output logic [A_W+B_W-1:0] o_product
 );
 
-  localparam int HALF_W = A_W / 2;
-  localparam int PART_W = HALF_W + B_W;
-  localparam int HIGH_W = A_W - HALF_W;
+  // Four partial products of a quarter of A each, added in pairs and then
+  // together, so that every stage fits one cycle at the slow corner
+  localparam int PARTS = 4;
+  localparam int PART_A_W = A_W / PARTS;
+  localparam int PART_W = PART_A_W + B_W;
+  localparam int PAIR_W = 2 * PART_A_W + B_W;
+  localparam int PRODUCT_W = A_W + B_W;
 
-  logic [       A_W-1:0] a_r;
-  logic [       B_W-1:0] b_r;
-  logic [    PART_W-1:0] low_r;
-  logic [HIGH_W+B_W-1:0] high_r;
-  logic [   A_W+B_W-1:0] product_r;
+  logic [A_W-1:0] a_r;
+  logic [B_W-1:0] b_r;
+  logic [PARTS-1:0][PART_W-1:0] part_r;
+  logic [PARTS/2-1:0][PAIR_W-1:0] pair_r;
+  logic [PRODUCT_W-1:0] product_r;
 
-  // Register the operands, form two partial products, then add them
+  // Register the operands, form the partial products, add them in pairs,
+  // then add the pairs; the datapath carries no reset because every product
+  // is taken at a fixed step after its operands
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      a_r       <= '0;
-      b_r       <= '0;
-      low_r     <= '0;
-      high_r    <= '0;
-      product_r <= '0;
-    end else begin
-      a_r       <= i_a;
-      b_r       <= i_b;
-      low_r     <= a_r[HALF_W-1:0] * b_r;
-      high_r    <= a_r[A_W-1:HALF_W] * b_r;
-      product_r <= (A_W + B_W)'(low_r) + ((A_W + B_W)'(high_r) << HALF_W);
+    a_r <= i_a;
+    b_r <= i_b;
+    for (int part = 0; part < PARTS; part++) begin
+      part_r[part] <= a_r[PART_A_W*part+:PART_A_W] * b_r;
     end
+    for (int pair = 0; pair < PARTS / 2; pair++) begin
+      pair_r[pair] <= PAIR_W'(part_r[2*pair]) + (PAIR_W'(part_r[2*pair+1]) << PART_A_W);
+    end
+    product_r <= PRODUCT_W'(pair_r[0]) + (PRODUCT_W'(pair_r[1]) << (2 * PART_A_W));
   end
 
   assign o_product = product_r;
 
 `ifndef SYNTHESIS
-  // Product of the operands three edges earlier
+  // The parts cover the whole of A
+  initial begin
+    assert (PARTS * PART_A_W == A_W)
+    else $error("wk_telem_mul: A_W must be a multiple of %0d", PARTS);
+  end
+
+  // Product of the operands four edges earlier
   property p_product;
     @(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n, 3
-    ) |-> (product_r == (A_W + B_W)'($past(
-        i_a, 3
-    )) * (A_W + B_W)'($past(
-        i_b, 3
+        i_rst_n, 4
+    ) |-> (product_r == PRODUCT_W'($past(
+        i_a, 4
+    )) * PRODUCT_W'($past(
+        i_b, 4
     )));
   endproperty
   a_product :

@@ -25,14 +25,14 @@ module wk_telem_period
     output logic                                  o_done
 );
 
-  // Step plan: scale products issued in steps 0 to 7 and summed in 3 to 10,
-  // differences in 11, average products issued in 12 to 17, each average's
+  // Step plan: scale products issued in steps 0 to 7 and summed in 4 to 11,
+  // differences in 12, average products issued in 13 to 18, each average's
   // state updated two steps after its second product, results at step 39
   localparam int STEP_W = 6;
   localparam int MUL_A_W = 24;
   localparam int MUL_B_W = 16;
   localparam int MUL_P_W = MUL_A_W + MUL_B_W;
-  localparam int MUL_LATENCY = 3;
+  localparam int MUL_LATENCY = 4;
   localparam int SCALE_SHIFT = 12;
   localparam int CURRENT_SHIFT = 4;
   localparam int INPUT_W = AVG_STATE_W - AVG_FRAC;
@@ -46,11 +46,27 @@ module wk_telem_period
   localparam logic [STEP_W-1:0] STEP_AVG_LAST = STEP_AVG_FIRST + STEP_W'(2 * NUM_AVERAGES - 1);
   localparam logic [STEP_W-1:0] STEP_LOW_FIRST = STEP_AVG_FIRST + STEP_W'(MUL_LATENCY);
   localparam logic [STEP_W-1:0] STEP_LOW_LAST = STEP_AVG_LAST + STEP_W'(MUL_LATENCY);
+  localparam logic [STEP_W-1:0] STEP_CARRY_LOW = STEP_DIFF + 1'b1;
+  localparam logic [STEP_W-1:0] STEP_CARRY_HIGH = STEP_DIFF + STEP_W'(2);
   localparam logic [STEP_W-1:0] STEP_LAST = STEP_W'(39);
+  localparam int HALF_W = 16;
 
   logic           [          STEP_W-1:0]                  step_r;
   logic           [          STEP_W-1:0]                  step;
   logic                                                   running;
+  logic           [          STEP_W-1:0]                  step_nxt;
+  logic                                                   low_parity;
+  logic                                                   at_raw_r;
+  logic                                                   at_raw_first_r;
+  domain_energy_t                                         raw_pick_r;
+  logic                                                   at_sum_first_r;
+  logic                                                   at_sum_r;
+  logic                                                   at_diff_r;
+  logic                                                   at_carry_low_r;
+  logic                                                   at_carry_high_r;
+  logic                                                   at_low_r;
+  logic                                                   at_high_r;
+  logic                                                   at_last_r;
 
   logic           [         MUL_A_W-1:0]                  mul_a;
   logic           [         MUL_B_W-1:0]                  mul_b;
@@ -60,12 +76,21 @@ module wk_telem_period
   logic           [           SUM_W-1:0]                  raw_sum_r;
   logic           [         INPUT_W-1:0]                  period_current;
   logic           [   PERIOD_ENERGY_W:0]                  energy_low_r;
+  logic           [            HALF_W:0]                  energy_high_low_r;
+  logic           [          HALF_W-1:0]                  energy_high_high_r;
+  logic           [            HALF_W:0]                  periods_low_r;
+  logic           [          HALF_W-1:0]                  periods_high_r;
 
   logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] state_r;
-  logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] magnitude_r;
+  logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] up_r;
+  logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] down_r;
+  logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] magnitude;
   logic           [    NUM_AVERAGES-1:0]                  negative_r;
   logic           [    NUM_AVERAGES-1:0][    MUL_B_W-1:0] coef;
   logic           [    NUM_AVERAGES-1:0][            4:0] shift;
+  logic           [    NUM_AVERAGES-1:0][    MUL_B_W-1:0] coef_table;
+  logic           [    NUM_AVERAGES-1:0][            4:0] shift_table;
+  logic           [                 4:0]                  full_shift_r;
 
   logic           [         MUL_P_W-1:0]                  low_product_r;
   logic           [          FULL_W-1:0]                  full_r;
@@ -86,26 +111,72 @@ module wk_telem_period
   // Step counter, 0 in the start cycle
   assign step    = step_r;
   assign running = i_start || (step_r != '0);
+  assign step_nxt = (running && (step_r != STEP_LAST)) ? step_r + 1'b1 : '0;
+  assign low_parity = step_nxt[0] ^ STEP_LOW_FIRST[0];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       step_r <= '0;
-    end else if (running && (step_r != STEP_LAST)) begin
-      step_r <= step_r + 1'b1;
     end else begin
-      step_r <= '0;
+      step_r <= step_nxt;
+    end
+  end
+
+  // Decode the phases a step ahead, so that every enable comes from a flop
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      at_raw_first_r  <= 1'b0;
+      at_raw_r        <= 1'b0;
+      at_sum_first_r  <= 1'b0;
+      at_sum_r        <= 1'b0;
+      at_diff_r       <= 1'b0;
+      at_carry_low_r  <= 1'b0;
+      at_carry_high_r <= 1'b0;
+      at_low_r        <= 1'b0;
+      at_high_r       <= 1'b0;
+      at_last_r       <= 1'b0;
+    end else begin
+      at_raw_first_r <= step_nxt == STEP_W'(1);
+      at_raw_r <= (step_nxt > STEP_W'(1)) && (step_nxt <= STEP_SCALE_LAST + 1'b1);
+      at_sum_first_r <= step_nxt == STEP_SUM_FIRST;
+      at_sum_r <= (step_nxt > STEP_SUM_FIRST) && (step_nxt <= STEP_SUM_LAST);
+      at_diff_r <= step_nxt == STEP_DIFF;
+      at_carry_low_r <= step_nxt == STEP_CARRY_LOW;
+      at_carry_high_r <= step_nxt == STEP_CARRY_HIGH;
+      at_low_r <= (step_nxt >= STEP_LOW_FIRST) && (step_nxt <= STEP_LOW_LAST) && !low_parity;
+      at_high_r <= (step_nxt >= STEP_LOW_FIRST) && (step_nxt <= STEP_LOW_LAST) && low_parity;
+      at_last_r <= step_nxt == STEP_LAST;
     end
   end
 
   // ------------------------------------------------------------------
   // Shared multiplier
 
+  // Look up each window's coefficient and register it, since the settings
+  // only move at the strobe edge, well ahead of their use
   for (genvar average = 0; average < NUM_AVERAGES; average++) begin : g_coef
     wk_avg_coef u_coef (
         .i_window(i_window[average]),
-        .o_coef  (coef[average]),
-        .o_shift (shift[average])
+        .o_coef  (coef_table[average]),
+        .o_shift (shift_table[average])
     );
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      coef  <= '0;
+      shift <= '0;
+    end else begin
+      coef  <= coef_table;
+      shift <= shift_table;
+    end
+  end
+
+  // Magnitude of each difference
+  always_comb begin
+    for (int average = 0; average < NUM_AVERAGES; average++) begin
+      magnitude[average] = negative_r[average] ? down_r[average] : up_r[average];
+    end
   end
 
   // Choose the operands of each step
@@ -120,8 +191,8 @@ module wk_telem_period
       mul_a = MUL_A_W'(i_raw[step[2:0]]);
       mul_b = i_scale[step[2:0]];
     end else if ((step >= STEP_AVG_FIRST) && (step <= STEP_AVG_LAST)) begin
-      mul_a = offset[0] ? MUL_A_W'(magnitude_r[index][AVG_STATE_W-1:MUL_A_W]) :
-          magnitude_r[index][MUL_A_W-1:0];
+      mul_a = offset[0] ? MUL_A_W'(magnitude[index][AVG_STATE_W-1:MUL_A_W]) :
+          magnitude[index][MUL_A_W-1:0];
       mul_b = coef[index];
     end
   end
@@ -144,27 +215,46 @@ module wk_telem_period
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      energy_sum_r <= '0;
-      raw_sum_r    <= '0;
-      energy_low_r <= '0;
+      energy_sum_r       <= '0;
+      raw_sum_r          <= '0;
+      raw_pick_r         <= '0;
+      energy_low_r       <= '0;
+      energy_high_low_r  <= '0;
+      energy_high_high_r <= '0;
+      periods_low_r      <= '0;
+      periods_high_r     <= '0;
     end else begin
       // Sum the raw energies for the current
-      if (i_start) begin
-        raw_sum_r <= SUM_W'(i_raw[0]);
-      end else if (step <= STEP_SCALE_LAST && step != '0) begin
-        raw_sum_r <= raw_sum_r + SUM_W'(i_raw[step[2:0]]);
+      if (running && (step <= STEP_SCALE_LAST)) begin
+        raw_pick_r <= i_raw[step[2:0]];
+      end
+      if (at_raw_first_r) begin
+        raw_sum_r <= SUM_W'(raw_pick_r);
+      end else if (at_raw_r) begin
+        raw_sum_r <= raw_sum_r + SUM_W'(raw_pick_r);
       end
 
       // Sum the scaled domain energies
-      if (step == STEP_SUM_FIRST) begin
+      if (at_sum_first_r) begin
         energy_sum_r <= PERIOD_ENERGY_W'(product >> SCALE_SHIFT);
-      end else if ((step > STEP_SUM_FIRST) && (step <= STEP_SUM_LAST)) begin
+      end else if (at_sum_r) begin
         energy_sum_r <= energy_sum_r + PERIOD_ENERGY_W'(product >> SCALE_SHIFT);
       end
 
-      // Add the low word to the package energy ahead of the result step
-      if (step == STEP_DIFF) begin
+      // Add the low word to the package energy ahead of the result step, then
+      // carry into the high word and count the period a half word at a time
+      if (at_diff_r) begin
         energy_low_r <= {1'b0, package_energy_r[PERIOD_ENERGY_W-1:0]} + {1'b0, energy_sum_r};
+      end
+      if (at_carry_low_r) begin
+        energy_high_low_r <= {1'b0, package_energy_r[PERIOD_ENERGY_W+:HALF_W]} +
+            (HALF_W + 1)'(energy_low_r[PERIOD_ENERGY_W]);
+        periods_low_r <= {1'b0, periods_r[HALF_W-1:0]} + 1'b1;
+      end
+      if (at_carry_high_r) begin
+        energy_high_high_r <= package_energy_r[PACKAGE_ENERGY_W-1-:HALF_W] +
+            HALF_W'(energy_high_low_r[HALF_W]);
+        periods_high_r <= periods_r[31:HALF_W] + HALF_W'(periods_low_r[HALF_W]);
       end
     end
   end
@@ -175,18 +265,21 @@ module wk_telem_period
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r       <= '0;
-      magnitude_r   <= '0;
+      up_r          <= '0;
+      down_r        <= '0;
       negative_r    <= '0;
       low_product_r <= '0;
       full_r        <= '0;
       full_index_r  <= '0;
+      full_shift_r  <= '0;
       full_valid_r  <= 1'b0;
       delta_r       <= '0;
       delta_index_r <= '0;
       delta_valid_r <= 1'b0;
     end else begin
-      // Form |D| and its sign, both ways round to keep one adder on the path
-      if (step == STEP_DIFF) begin
+      // Form D both ways round and keep both, so that no adder feeds a mux
+      // within the cycle; the operand select takes |D| from them
+      if (at_diff_r) begin
         for (int average = 0; average < NUM_AVERAGES; average++) begin
           logic [AVG_STATE_W-1:0] target;
           logic [  AVG_STATE_W:0] up;
@@ -195,36 +288,39 @@ module wk_telem_period
               {energy_sum_r[INPUT_W-1:0], AVG_FRAC'(0)};
           up = {1'b0, target} - {1'b0, state_r[average]};
           down = state_r[average] - target;
-          negative_r[average]  <= up[AVG_STATE_W];
-          magnitude_r[average] <= up[AVG_STATE_W] ? down : up[AVG_STATE_W-1:0];
+          negative_r[average] <= up[AVG_STATE_W];
+          up_r[average]       <= up[AVG_STATE_W-1:0];
+          down_r[average]     <= down;
         end
       end
 
       // Join the two partial products of an average
       full_valid_r <= 1'b0;
-      if ((step >= STEP_LOW_FIRST) && (step <= STEP_LOW_LAST)) begin
-        if (((step - STEP_LOW_FIRST) & STEP_W'(1)) == '0) begin
-          low_product_r <= product;
-        end else begin
-          full_r       <= FULL_W'({product, MUL_A_W'(0)}) + FULL_W'(low_product_r);
-          full_index_r <= 2'((step - STEP_LOW_FIRST) >> 1);
-          full_valid_r <= 1'b1;
-        end
+      if (at_low_r) begin
+        low_product_r <= product;
+      end
+      if (at_high_r) begin
+        full_r       <= FULL_W'({product, MUL_A_W'(0)}) + FULL_W'(low_product_r);
+        full_index_r <= 2'((step - STEP_LOW_FIRST) >> 1);
+        full_shift_r <= shift[2'((step-STEP_LOW_FIRST)>>1)];
+        full_valid_r <= 1'b1;
       end
 
       // Scale by the window shift
       delta_valid_r <= full_valid_r;
       if (full_valid_r) begin
-        delta_r       <= AVG_STATE_W'(full_r >> (MUL_B_W + int'(shift[full_index_r])));
+        delta_r       <= AVG_STATE_W'(full_r >> (MUL_B_W + int'(full_shift_r)));
         delta_index_r <= full_index_r;
       end
 
       // Step the state toward its input
-      if (delta_valid_r) begin
-        if (negative_r[delta_index_r]) begin
-          state_r[delta_index_r] <= state_r[delta_index_r] - delta_r;
-        end else begin
-          state_r[delta_index_r] <= state_r[delta_index_r] + delta_r;
+      for (int average = 0; average < NUM_AVERAGES; average++) begin
+        if (delta_valid_r && (delta_index_r == 2'(average))) begin
+          if (negative_r[average]) begin
+            state_r[average] <= state_r[average] - delta_r;
+          end else begin
+            state_r[average] <= state_r[average] + delta_r;
+          end
         end
       end
     end
@@ -244,10 +340,9 @@ module wk_telem_period
       done_r           <= 1'b0;
     end else begin
       done_r <= 1'b0;
-      if (step == STEP_LAST) begin
+      if (at_last_r) begin
         package_energy_r <= {
-          package_energy_r[PACKAGE_ENERGY_W-1:PERIOD_ENERGY_W] + PERIOD_ENERGY_W'(energy_low_r[PERIOD_ENERGY_W]),
-          energy_low_r[PERIOD_ENERGY_W-1:0]
+          energy_high_high_r, energy_high_low_r[HALF_W-1:0], energy_low_r[PERIOD_ENERGY_W-1:0]
         };
         for (int average = 0; average < NUM_AVERAGES; average++) begin
           average_r[average] <= AVG_W'(state_r[average][AVG_STATE_W-1:AVG_FRAC]);
@@ -255,7 +350,7 @@ module wk_telem_period
         period_energy_r  <= energy_sum_r;
         period_current_r <= PERIOD_ENERGY_W'(period_current);
         domain_energy_r  <= i_raw;
-        periods_r        <= periods_r + 1'b1;
+        periods_r        <= {periods_high_r, periods_low_r[HALF_W-1:0]};
         done_r           <= 1'b1;
       end
     end
@@ -291,7 +386,7 @@ module wk_telem_period
 
   // An average step never passes its input
   property p_delta_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) delta_valid_r |-> (delta_r <= magnitude_r[delta_index_r]);
+    @(posedge i_clk) disable iff (!i_rst_n) delta_valid_r |-> (delta_r <= magnitude[delta_index_r]);
   endproperty
   a_delta_bound :
   assert property (p_delta_bound);
