@@ -754,6 +754,13 @@ void Model::step_readiness() {
 
 // Run capping before telemetry, because capping takes the trip of the cycle before the edge
 void Model::step_power(const PortSample& s) {
+  // Grants on the port within the budget of the pass that set them
+  uint64_t granted = 0;
+  for (int core = 0; core < kNumCores; ++core) granted += s.core_grant[core];
+  if (granted > result_.budget)
+    error(s.cycle, "grants sum to " + std::to_string(granted) + ", above the pass budget " +
+                       std::to_string(result_.budget));
+
   std::array<uint32_t, kLimiters> averages{};
   for (int j = 0; j < kLimiters; ++j) averages[j] = telem_.average(j);
   cap_.edge(timestamp_, averages, budget_active_, telem_.trip());
