@@ -59,7 +59,8 @@ module wk_decim
   logic  [TERM_DELAY-1:0] first_r;
   logic  [ OUT_DELAY-1:0] last_r;
   logic  [    SEED_W-1:0] outputs_r;
-  logic                   seed;
+  logic                   warm;
+  logic                   seed_r;
   logic                   strobe_r;
 
   // Take a new ratio at a restart and load its set one cycle later
@@ -151,14 +152,23 @@ module wk_decim
       stage_r <= {stage_r[OUT_DELAY-2:0], busy_r};
       first_r <= {first_r[TERM_DELAY-2:0], busy_r && (step_r == '0)};
       last_r  <= {last_r[OUT_DELAY-2:0], busy_r && (step_r == 2'(STEPS - 1))};
-      if (last_r[OUT_DELAY-1] && seed) begin
+      if (last_r[OUT_DELAY-1] && warm) begin
         outputs_r <= outputs_r + 1'b1;
       end
       strobe_r <= last_r[OUT_DELAY-1];
     end
   end
 
-  assign seed = outputs_r < SEED_W'(SEED_OUTPUTS);
+  assign warm = outputs_r < SEED_W'(SEED_OUTPUTS);
+
+  // Seed the DC level only in the first warm-up after reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seed_r <= 1'b1;
+    end else if (last_r[OUT_DELAY-1] && outputs_r == SEED_W'(SEED_OUTPUTS - 1)) begin
+      seed_r <= 1'b0;
+    end
+  end
 
   // One lane per site
   for (genvar s = 0; s < NUM_SITES; s++) begin : g_site
@@ -187,7 +197,8 @@ module wk_decim
         .i_acc_first  (first_r[TERM_DELAY-1]),
         .i_round      (last_r[TERM_DELAY]),
         .i_dc         (last_r[TERM_DELAY+1]),
-        .i_seed       (seed),
+        .i_warm       (warm),
+        .i_seed       (seed_r),
         .i_out        (last_r[OUT_DELAY-1]),
         .o_sample     (o_sample[s])
     );

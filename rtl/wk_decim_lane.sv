@@ -27,6 +27,7 @@ module wk_decim_lane
     input  logic                                    i_acc_first,
     input  logic                                    i_round,
     input  logic                                    i_dc,
+    input  logic                                    i_warm,
     input  logic                                    i_seed,
     input  logic                                    i_out,
     output spec_sample_t                            o_sample
@@ -180,13 +181,23 @@ module wk_decim_lane
   // Round the filter output
   assign rounded  = (acc_r + ROUND_HALF) >>> DATA_FRAC;
 
-  // Remove the level; while seeding, the level follows the filter output
-  assign diff_nxt = i_seed ? '0 : DIFF_W'(filter_r) - DIFF_W'(level_r >>> DC_SHIFT);
+  // Remove the level; while the filters warm up the output is 0, and the level
+  // follows the filter output only after reset, since a restart keeps it
+  assign diff_nxt = i_warm ? '0 : DIFF_W'(filter_r) - DIFF_W'(level_r >>> DC_SHIFT);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      level_r <= '0;
+    end else if (i_dc && i_warm && i_seed) begin
+      level_r <= DC_W'(filter_r) <<< DC_SHIFT;
+    end else if (i_out) begin
+      level_r <= level_r + DC_W'(diff_r);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       filter_r <= '0;
-      level_r  <= '0;
       diff_r   <= '0;
       sample_r <= '0;
     end else begin
@@ -195,12 +206,8 @@ module wk_decim_lane
       end
       if (i_dc) begin
         diff_r <= diff_nxt;
-        if (i_seed) begin
-          level_r <= DC_W'(filter_r) <<< DC_SHIFT;
-        end
       end
       if (i_out) begin
-        level_r <= level_r + DC_W'(diff_r);
         if (diff_r > OUT_MAX) begin
           sample_r <= OUT_MAX[SPEC_SAMPLE_W-1:0];
         end else if (diff_r < OUT_MIN) begin
@@ -223,7 +230,7 @@ module wk_decim_lane
   else $error("decimator filter output out of range");
 
   // The level register is never loaded and stepped in one edge
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_dc && i_seed && i_out))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_dc && i_out))
   else $error("decimator level loaded and stepped together");
 `endif
 
