@@ -384,8 +384,9 @@ The ratio is taken, and the decimator cleared, in the cycle in which
 ``wk_decim`` sees a restart (cycle ``r``). Decimated samples then appear in
 cycles ``r + 17 + k * R`` for ``k = 1, 2, ...``. Reset acts as a restart with
 ``R = 4`` in the cycle before cycle 0. The first 20 samples after a restart
-are 0, while the DC blocker's level follows the FIR output, so the supply
-level never enters ``x`` as a step.
+are 0 while the filters fill. After reset the DC blocker's level follows the
+FIR output during those samples, and after a restart it keeps the level it
+had, so the supply level never enters ``x`` as a step.
 
 Blocks
 ~~~~~~
