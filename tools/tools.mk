@@ -14,3 +14,13 @@ SYNTH_SCRIPT ?= tools/synth.tcl
 # Commands that CI checks are on PATH
 TOOL_COMMANDS := poppy gatesyn
 SYNTH_SUMMARY ?= grep -E "FLOW-040|FLOW-046|^summary:|^Endpoint" | head -8
+
+# Worst setup slack per top-level instance, and the magnitude engines apart
+SYNTH_UNIT_SLACK ?= awk '/^endpoints:/ { on = 1; next } \
+  on && /^Endpoint / { name = $$2; unit = "top"; \
+    if (name ~ /^u_[a-z0-9_]+\./) unit = substr(name, 1, index(name, ".") - 1); \
+    if (name ~ /\.u_mag\./) unit = unit "/u_mag"; \
+    slack = $$4 + 0; count[unit]++; \
+    if (!(unit in worst) || slack < worst[unit]) worst[unit] = slack } \
+  END { if (!on) { print "unit slack: no endpoint list in the log"; exit 1 } \
+    for (unit in worst) printf "unit slack: %-16s %9.1f ps over %d endpoints\n", unit, worst[unit], count[unit] }' 
