@@ -3,13 +3,14 @@
 
 SPECTRUM_TB_DEPS := $(RTL_SOURCES) $(wildcard dv/tb/spectrum/* dv/tb/common/* dv/spectrum/*)
 
-# Build one chain: sites, bins, folder
+# Build one chain: sites, bins, folder. The chain reads no signal through VPI,
+# and leaving it out makes the simulation about ten times faster.
 define spectrum_tb_build
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build: $3"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_spectrum_chain -GNUM_SITES=$1 -GNUM_BINS=$2 $(WAIVERS) \
+	$(SIM_VERILATE) $(filter-out --vpi,$(SIM_FLAGS)) --top-module wk_spectrum_chain -GNUM_SITES=$1 -GNUM_BINS=$2 $(WAIVERS) \
 	  -F rtl/wk_pcu.f dv/tb/spectrum/wk_spectrum_chain.sv \
 	  -CFLAGS "$(CXX_FLAGS) -O2 -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"" \
 	  -Mdir $(@D) -o tb_spectrum $(ROOT)/dv/tb/spectrum/tb_spectrum.cpp \
