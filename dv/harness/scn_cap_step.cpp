@@ -12,8 +12,8 @@ void cap_step(wk::Context& ctx) {
   PowerSetup setup = power_setup_from(ctx);
   const double load_from = ctx.opt.get_double("load_from", 0.0);
   const double load_to = ctx.opt.get_double("load_to", 1.0);
-  const double before = ctx.opt.get_double("before", 1.0);
-  const double after = ctx.opt.get_double("after", 12.0);
+  const double before = ctx.opt.get_double("before", load_from > 0.0 ? 3.0 : 0.25);
+  const double after = ctx.opt.get_double("after", 11.0);
   const double band = ctx.opt.get_double("band", 0.03);
   const double deadline = ctx.opt.get_double("deadline", 10.0);
   const uint64_t window = window_cycles(setup.window_short);
@@ -27,14 +27,20 @@ void cap_step(wk::Context& ctx) {
   CorePower cores;
   cores.set_load(load_from);
   cores.attach(ctx);
-  power_bring_up(ctx, setup);
+  PowerSetup open_loop = setup;
+  open_loop.pl_short_w = 0.0;
+  power_bring_up(ctx, open_loop);
 
-  // Settle on the low load, then step
+  // Settle on the low load with the limiter off. Its integrator then follows the ceiling, as it would
+  // in a long steady state below the limit, and the limiter is enabled at the strobe of the step.
   PowerMonitor monitor(ctx, setup);
   monitor.run(static_cast<uint64_t>(before * window), window / static_cast<uint64_t>(reports));
+  ctx.write_ok(cap_limit_addr(0), watts_to_units(setup.pl_short_w) | kCapEnable);
+  commit_loop(ctx);
+  ctx.wait_strobe();
   const uint64_t step_cycle = ctx.cycle();
   cores.set_load(load_to);
-  ctx.info("load step to %.2f", load_to);
+  ctx.info("load step to %.2f, short limiter on", load_to);
   monitor.run(static_cast<uint64_t>(after * window), window / static_cast<uint64_t>(reports));
 
   // Settling time: the last sample outside the band ends it
