@@ -25,6 +25,8 @@ constexpr uint8_t kIrqPeriod = 1u << 3;
 constexpr uint16_t kIrqThermal = 1u << 6;
 constexpr uint16_t kIrqLimit = 1u << 7;
 constexpr uint16_t kIrqMask = 0x7FF;
+constexpr uint16_t kIrqResonance = 1u << 4;
+constexpr uint16_t kIrqSweepDone = 1u << 5;
 
 // Fault causes
 constexpr uint8_t kCauseAccept[2] = {1, 4};
@@ -72,7 +74,9 @@ int32_t Model::site_trip(int site, int comparator) const {
   return std::max<int32_t>(0, reference - p.config.thresh[comparator]);
 }
 
-int Model::expected_throttle(int core) const { return throttle_out_[core_domain(core)]; }
+int Model::expected_throttle(int core) const {
+  return std::max(throttle_out_[core_domain(core)], damp_.pulse(core) ? 1 : 0);
+}
 
 uint8_t Model::nominal_vid(int domain) const {
   const Sequencer& q = dvfs_[domain];
@@ -125,6 +129,15 @@ void Model::reset_state() {
   stray_sum_ = stray_any_ = 0;
   dvfs_.fill(Sequencer());
   telem_.reset();
+  resdet_.reset();
+  damp_.reset();
+  log_.reset();
+  result_in_ = ResultInputs();
+  held_current_.assign(kNumCores, 0);
+  loop_limit_now_ = loop_thermal_now_ = false;
+  dvfs_fault_log_ = 0;
+  sense_enter_ = 0;
+  log_pop_now_ = false;
   spectrum_.reset();
   cap_.reset();
   binding_ = 0;
@@ -330,7 +343,7 @@ void Model::compare_outputs(const PortSample& s) {
 
   // Throttle and stretch
   for (int core = 0; core < kNumCores; ++core) {
-    const int expected = throttle_out_[core_domain(core)];
+    const int expected = expected_throttle(core);
     if (s.core_throttle[core] != expected) {
       error(s.cycle, "core " + std::to_string(core) + " throttle " + std::to_string(s.core_throttle[core]) +
                          ", expected " + std::to_string(expected) + " (domain " +
@@ -399,6 +412,11 @@ void Model::step(const PortSample& s) {
   period_due_ = false;
   if (telem_.thermal_event()) irq_events_ |= kIrqThermal;
   if (limit_due_) irq_events_ |= kIrqLimit;
+  loop_limit_now_ = limit_due_;
+  loop_thermal_now_ = telem_.thermal_event();
+  loop_thermal_data_ = telem_.thermal_event_data();
+  loop_binding_ = binding_;
+  sense_enter_ = 0;
   limit_due_ = limit_changed_;
   limit_changed_ = false;
 
@@ -423,6 +441,9 @@ void Model::step(const PortSample& s) {
 
   // Telemetry and capping, before the apply at a strobe edge
   step_power(s);
+
+  // Detection, damping and the log, before this edge's register write
+  step_loop(s);
 
   // Apply the shadowed groups at the strobe edge
   if (timestamp_ % kPeriod == kPeriod - 1) {
@@ -473,6 +494,7 @@ void Model::step(const PortSample& s) {
   thermal_[2] = thermal_[1];
   thermal_[1] = thermal_[0];
   thermal_[0] = s.therm_trip;
+  finish_loop();
   ++timestamp_;
 
   irq_out_ = (irq_status_ & irq_enable_) != 0;
@@ -606,6 +628,10 @@ void Model::step_sites(const PortSample& s) {
       if (missing) miss_events_ |= bit;
       if (stuck) stuck_events_ |= bit;
       if (t.fault && !was_fault) irq_events_ |= kIrqSenseFault;
+      if (t.fault && !was_fault) {
+        sense_enter_ |= bit;
+        sense_enter_data_[site] = static_cast<uint8_t>((missing ? 1 : 0) | (stuck ? 2 : 0));
+      }
     }
 
     // Input register
@@ -772,6 +798,83 @@ void Model::step_power(const PortSample& s) {
   telem_.edge(s, in);
 }
 
+// Find the detection unit's inputs and the presence of damping and the log in the build
+void Model::bind_loop() {
+  loop_bound_ = true;
+  has_resdet_ = result_probe_.bind();
+  has_damp_ = damp_probe_.bind("u_damp.o_damp_pulse");
+  has_log_ = log_probe_.bind("u_regs.u_log.o_read_wait");
+}
+
+uint8_t Model::tight_domains() const {
+  uint8_t tight = 0;
+  for (int site = 0; site < kNumSites; ++site)
+    if (resdet_.site_flag(site)) tight |= site_mask_[site];
+  return tight;
+}
+
+bool Model::snapshot_wait() const {
+  return has_log_ && apb_address_ >= 0xA400 && apb_address_ < 0xA800 && log_.copy_writes_now();
+}
+
+// Damping takes the flags and masks of this cycle, then detection and the log move on
+void Model::step_loop(const PortSample& s) {
+  (void)s;
+  if (!loop_bound_) bind_loop();
+  if (has_damp_) damp_.edge(timestamp_, held_current_, tight_domains());
+
+  // Detection on the results of this cycle; the log copies the averages before this edge
+  std::vector<LogRef::Event> events;
+  uint16_t log_irq = 0;
+  if (has_log_) {
+    // Snapshot copies see the averages before detection's updates at this edge
+    const LogRef& before = log_;
+    (void)before;
+  }
+  std::vector<int16_t> averages(static_cast<size_t>(kNumSites * kNumBins));
+  for (int site = 0; site < kNumSites; ++site)
+    for (int bin = 0; bin < kNumBins; ++bin) averages[site * kNumBins + bin] = resdet_.average(site, bin);
+  if (has_resdet_) {
+    resdet_.edge(result_in_, timestamp_);
+    for (const std::string& text : resdet_.take_messages()) error(s.cycle, "detection: " + text);
+    if (resdet_.set_events()) irq_events_ |= kIrqResonance;
+    if (resdet_.sweep_done()) irq_events_ |= kIrqSweepDone;
+  }
+
+  if (has_log_) {
+    for (int site = 0; site < kNumSites; ++site)
+      if ((sense_enter_ >> site) & 1) events.push_back({LogRef::source_sense(site), 1, uint8_t(site), sense_enter_data_[site]});
+    for (int d = 0; d < kNumDomains; ++d)
+      if ((esc_events_ >> d) & 1) events.push_back({LogRef::source_escalate(d), 2, uint8_t(d), 0});
+    for (int site = 0; site < kNumSites; ++site) {
+      if ((resdet_.set_events() >> site) & 1) events.push_back({LogRef::source_res_set(site), 3, uint8_t(site), 0});
+      if ((resdet_.clear_events() >> site) & 1) events.push_back({LogRef::source_res_clear(site), 4, uint8_t(site), 0});
+    }
+    if (resdet_.sweep_done())
+      events.push_back({LogRef::source_sweep(), 5, uint8_t(resdet_.sweep_site()),
+                        static_cast<uint16_t>(resdet_.sweep_peak_power())});
+    for (int d = 0; d < kNumDomains; ++d)
+      if ((dvfs_fault_log_ >> d) & 1) events.push_back({LogRef::source_dvfs_fault(d), 6, uint8_t(d), dvfs_fault_cause_[d]});
+    if (stray_events_) events.push_back({LogRef::source_stray(), 7, 0, 0});
+    if (loop_limit_now_) events.push_back({LogRef::source_limit(), 8, 0, loop_binding_});
+    if (loop_thermal_now_) events.push_back({LogRef::source_thermal(), 9, 0, loop_thermal_data_});
+    log_irq = log_.edge(timestamp_, events, log_pop_now_,
+                        [&averages](int site, int bin) { return averages[site * kNumBins + bin]; });
+    irq_events_ |= log_irq;
+  }
+  log_pop_now_ = false;
+
+  // A DVFS fault enters the log one edge after its status bit
+  dvfs_fault_log_ = fault_new_;
+  for (int d = 0; d < kNumDomains; ++d) dvfs_fault_cause_[d] = dvfs_[d].cause;
+}
+
+// Inputs of the next edge: the current estimates held after this edge and the bin results
+void Model::finish_loop() {
+  for (int core = 0; core < kNumCores; ++core) held_current_[core] = telem_.core_current(core);
+  if (has_resdet_) result_probe_.read(result_in_);
+}
+
 void Model::start_pass(const PortSample& s) {
   AllocInput in;
   in.budget = cap_budget().budget;
@@ -855,7 +958,10 @@ void Model::step_apb(const PortSample& s) {
   } else if (access && apb_ == Apb::kWriteAccess) {
     write_now_ = !apb_error_;
     apb_ = Apb::kIdle;
+  } else if (access && apb_ == Apb::kReadWait && snapshot_wait()) {
+    // A snapshot read waits while a copy word is written
   } else if (access && apb_ == Apb::kReadWait) {
+    if (has_log_ && apb_address_ == 0xA000) log_pop_now_ = true;
     const ReadPrediction r = predict_read(apb_address_);
     next_ready = true;
     next_error = !r.mapped;
@@ -898,6 +1004,12 @@ bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const 
       return !cap_.writable(offset);
     case 0x8:
       return offset == 0x008 || offset == 0x00C || offset == 0x010 || offset >= 0x300;
+    case 0x4:
+      return !resdet_.write_legal(offset, data);
+    case 0x5:
+      return !damp_.write_legal(offset);
+    case 0xA:
+      return !log_.write_legal(offset, data);
     case 0x9:
       if (offset == 0x004 || (offset >= 0x020 && offset < 0x040)) return true;
       if (offset >= 0x100 || offset == 0x01C) {
@@ -979,6 +1091,15 @@ void Model::apply_write(uint16_t address, uint32_t data) {
       if (offset == 0x004) quantum_shadow_ = data & 0xFFFF;
       if (offset >= 0x100 && offset < 0x200) min_shadow_[(offset - 0x100) / 4] = data & 0xFFFF;
       if (offset >= 0x200 && offset < 0x300) weight_shadow_[(offset - 0x200) / 4] = data & 0xFF;
+      break;
+    case 0x4:
+      resdet_.write(offset, data, timestamp_);
+      break;
+    case 0x5:
+      damp_.write(offset, data);
+      break;
+    case 0xA:
+      log_.write(offset, data);
       break;
     case 0x9:
       if (offset == 0x000) dvfs_enable_ = data & 1;
@@ -1173,6 +1294,18 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
         case 0x00C: return results.grant_sum;
         case 0x010: return results.budget;
       }
+      break;
+
+    case 0x4:
+      if (has_resdet_ && resdet_.mapped(offset)) return resdet_.read(offset);
+      break;
+
+    case 0x5:
+      if (has_damp_ && damp_.mapped(offset)) return damp_.read(offset, tight_domains());
+      break;
+
+    case 0xA:
+      if (has_log_ && log_.mapped(offset)) return log_.read(offset, mask);
       break;
 
     case 0x9:

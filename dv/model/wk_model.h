@@ -8,6 +8,9 @@
 
 #include "alloc_ref.h"
 #include "cap_ref.h"
+#include "damp_ref.h"
+#include "log_ref.h"
+#include "resdet_ref.h"
 #include "spectrum_regs.h"
 #include "telem_ref.h"
 #include "ports.h"
@@ -48,6 +51,15 @@ class Model {
   const CapRef& cap() const { return cap_; }
   CapBudget cap_budget() const { return cap_.budget(budget_active_, telem_.trip()); }
   bool limit_event() const { return limit_due_; }
+
+  // Detection, damping and the event log, each only where the build has it
+  const ResdetRef& resdet() const { return resdet_; }
+  const DampRef& damp() const { return damp_; }
+  const LogRef& log() const { return log_; }
+  bool has_resdet() const { return has_resdet_; }
+  bool has_damp() const { return has_damp_; }
+  bool has_log() const { return has_log_; }
+  uint8_t tight_domains() const;
 
   // Voltage and frequency
   bool vid_known(int domain) const { return dvfs_[domain].vid_known; }
@@ -194,6 +206,10 @@ class Model {
   void step_dvfs(const PortSample& s);
   void step_readiness();
   void step_power(const PortSample& s);
+  void step_loop(const PortSample& s);
+  void finish_loop();
+  void bind_loop();
+  bool snapshot_wait() const;
   void step_apb(const PortSample& s);
   void apply_write(uint16_t address, uint32_t data);
   void start_pass(const PortSample& s);
@@ -288,6 +304,30 @@ class Model {
 
   // Telemetry and capping
   TelemRef telem_;
+
+  // Detection, damping and the event log
+  ResdetRef resdet_;
+  DampRef damp_;
+  LogRef log_;
+  ResultProbe result_probe_;
+  ResultInputs result_in_;
+  DutProbe damp_probe_;
+  DutProbe log_probe_;
+  bool loop_bound_ = false;
+  bool has_resdet_ = false;
+  bool has_damp_ = false;
+  bool has_log_ = false;
+  std::vector<uint16_t> held_current_ = std::vector<uint16_t>(kNumCores);
+  bool loop_limit_now_ = false;
+  bool loop_thermal_now_ = false;
+  uint16_t loop_thermal_data_ = 0;
+  uint8_t loop_binding_ = 0;
+  uint8_t dvfs_fault_log_ = 0;
+  std::array<uint8_t, 8> dvfs_fault_cause_{};
+  uint32_t sense_enter_ = 0;
+  std::vector<uint8_t> sense_enter_data_ = std::vector<uint8_t>(kNumSites);
+  bool log_pop_now_ = false;
+
   SpectrumRegs spectrum_;
   CapRef cap_;
   uint8_t binding_ = 0;

@@ -1,0 +1,113 @@
+// Reference of the event log and the snapshot memory
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <optional>
+#include <vector>
+
+#include "ports.h"
+
+namespace wk {
+
+// The event log from "Event log and snapshots", one edge at a time
+class LogRef {
+ public:
+  static constexpr int kSources = 3 * kNumSites + 20;
+  static constexpr int kDepth = 128;
+  static constexpr int kWords = 256;
+  static constexpr int kSlotWords = (kNumBins + 1) / 2;
+  static constexpr int kSlots = kWords / kSlotWords;
+
+  // Source numbers, in arbiter order
+  static int source_sense(int site) { return site; }
+  static int source_escalate(int domain) { return kNumSites + domain; }
+  static int source_res_set(int site) { return kNumSites + 8 + site; }
+  static int source_res_clear(int site) { return 2 * kNumSites + 8 + site; }
+  static int source_sweep() { return 3 * kNumSites + 8; }
+  static int source_dvfs_fault(int domain) { return 3 * kNumSites + 9 + domain; }
+  static int source_stray() { return 3 * kNumSites + 17; }
+  static int source_limit() { return 3 * kNumSites + 18; }
+  static int source_thermal() { return 3 * kNumSites + 19; }
+
+  struct Event {
+    int source = 0;
+    uint8_t type = 0;
+    uint8_t index = 0;
+    uint16_t data = 0;
+  };
+
+  struct Entry {
+    uint8_t type = 0;
+    uint8_t index = 0;
+    uint16_t data = 0;
+    uint32_t time = 0;
+    int slot = -1;  // RES_SET with a snapshot
+    uint64_t low() const { return data | (uint32_t(index) << 16) | (uint32_t(type) << 24); }
+  };
+
+  // Interrupt bits this reference sets
+  static constexpr uint16_t kIrqLog = 1u << 8;
+  static constexpr uint16_t kIrqDrop = 1u << 9;
+  static constexpr uint16_t kIrqNoSnapshot = 1u << 10;
+
+  LogRef();
+  void reset();
+
+  // One edge ending cycle `cycle`: the events entering holding registers at
+  // this edge, whether this edge captures a LOG_DATA_LO read, and the bin
+  // averages of a site as they are in the cycle before the edge. Returns the
+  // interrupt status bits set at this edge.
+  uint16_t edge(uint64_t cycle, const std::vector<Event>& events, bool pop,
+                const std::function<int16_t(int site, int bin)>& average);
+
+  // A snapshot read at this edge must wait while a copy word is written
+  bool copy_writes_now() const { return !copies_.empty(); }
+
+  // Registers of the log region
+  bool mapped(uint16_t offset) const;
+  bool write_legal(uint16_t offset, uint32_t data) const;
+  void write(uint16_t offset, uint32_t data);
+  // Value of a read in its access cycle; `care` masks bits the reference cannot know
+  uint32_t read(uint16_t offset, uint32_t* care) const;
+
+  // Bookkeeping for scenarios
+  size_t size() const { return log_.size(); }
+  uint32_t reserved() const { return reserved_; }
+  uint64_t appended() const { return appended_; }
+  uint64_t dropped() const { return dropped_total_; }
+  uint64_t no_snapshot() const { return no_snapshot_total_; }
+  const std::deque<Entry>& entries() const { return log_; }
+
+ private:
+  struct Copy {
+    int slot = 0;
+    int site = 0;
+    int word = 0;
+  };
+
+  std::array<std::optional<Entry>, kSources> holding_{};
+  std::optional<Entry> move_;
+  int arbiter_ = 0;
+  std::deque<Entry> log_;
+  uint32_t data_high_ = 0;
+  uint32_t drop_count_ = 0;
+  uint32_t no_snapshot_count_ = 0;
+  uint32_t drops_waiting_ = 0;
+  uint32_t drops_counted_now_ = 0;
+  uint32_t no_snapshot_now_ = 0;
+  int alloc_ = 0;
+  int release_ = 0;
+  uint32_t reserved_ = 0;
+  std::array<bool, kSlots> slot_read_{};
+  std::deque<Copy> copies_;
+  std::array<uint32_t, kWords> memory_{};
+  std::array<bool, kWords> known_{};
+  uint64_t appended_ = 0;
+  uint64_t dropped_total_ = 0;
+  uint64_t no_snapshot_total_ = 0;
+};
+
+}  // namespace wk
