@@ -27,7 +27,8 @@ module wk_telem_period
 
   // Step plan: scale products issued in steps 0 to 7 and summed in 4 to 11,
   // differences in 12, average products issued in 13 to 18, each average's
-  // state updated two steps after its second product, results at step 39
+  // state updated three and four steps after its second product, results at
+  // step 39
   localparam int STEP_W = 6;
   localparam int MUL_A_W = 24;
   localparam int MUL_B_W = 16;
@@ -37,6 +38,10 @@ module wk_telem_period
   localparam int CURRENT_SHIFT = 4;
   localparam int INPUT_W = AVG_STATE_W - AVG_FRAC;
   localparam int FULL_W = AVG_STATE_W + MUL_B_W;
+  localparam int JOIN_LOW_W = MUL_P_W - MUL_A_W;
+  localparam int JOIN_HIGH_W = MUL_P_W - JOIN_LOW_W;
+  localparam int STATE_LOW_W = AVG_STATE_W / 2;
+  localparam int STATE_HIGH_W = AVG_STATE_W - STATE_LOW_W;
   localparam int SUM_W = DOMAIN_ENERGY_W + 3;
   localparam logic [STEP_W-1:0] STEP_SCALE_LAST = STEP_W'(NUM_DOMAINS - 1);
   localparam logic [STEP_W-1:0] STEP_SUM_FIRST = STEP_W'(MUL_LATENCY);
@@ -96,6 +101,15 @@ module wk_telem_period
   logic           [          FULL_W-1:0]                  full_r;
   logic           [                 1:0]                  full_index_r;
   logic                                                   full_valid_r;
+  logic           [        JOIN_LOW_W:0]                  join_low_r;
+  logic           [     JOIN_HIGH_W-1:0]                  join_high_r;
+  logic           [         MUL_A_W-1:0]                  join_base_r;
+  logic           [                 1:0]                  join_index_r;
+  logic                                                   join_valid_r;
+  logic                                                   high_valid_r;
+  logic           [                 1:0]                  high_index_r;
+  logic           [    STATE_HIGH_W-1:0]                  high_delta_r;
+  logic                                                   state_carry_r;
   logic           [     AVG_STATE_W-1:0]                  delta_r;
   logic           [                 1:0]                  delta_index_r;
   logic                                                   delta_valid_r;
@@ -273,6 +287,15 @@ module wk_telem_period
       full_index_r  <= '0;
       full_shift_r  <= '0;
       full_valid_r  <= 1'b0;
+      join_low_r    <= '0;
+      join_high_r   <= '0;
+      join_base_r   <= '0;
+      join_index_r  <= '0;
+      join_valid_r  <= 1'b0;
+      high_valid_r  <= 1'b0;
+      high_index_r  <= '0;
+      high_delta_r  <= '0;
+      state_carry_r <= 1'b0;
       delta_r       <= '0;
       delta_index_r <= '0;
       delta_valid_r <= 1'b0;
@@ -294,16 +317,28 @@ module wk_telem_period
         end
       end
 
-      // Join the two partial products of an average
-      full_valid_r <= 1'b0;
+      // Join the two partial products of an average over two steps, with
+      // the carry between the halves registered, to keep each add short
+      join_valid_r <= 1'b0;
+      full_valid_r <= join_valid_r;
       if (at_low_r) begin
         low_product_r <= product;
       end
       if (at_high_r) begin
-        full_r       <= FULL_W'({product, MUL_A_W'(0)}) + FULL_W'(low_product_r);
-        full_index_r <= 2'((step - STEP_LOW_FIRST) >> 1);
-        full_shift_r <= shift[2'((step-STEP_LOW_FIRST)>>1)];
-        full_valid_r <= 1'b1;
+        join_low_r   <= {1'b0, product[JOIN_LOW_W-1:0]} + {1'b0, low_product_r[MUL_P_W-1:MUL_A_W]};
+        join_high_r  <= product[MUL_P_W-1:JOIN_LOW_W];
+        join_base_r  <= low_product_r[MUL_A_W-1:0];
+        join_index_r <= 2'((step - STEP_LOW_FIRST) >> 1);
+        join_valid_r <= 1'b1;
+      end
+      if (join_valid_r) begin
+        full_r <= FULL_W'({
+          join_high_r + JOIN_HIGH_W'(join_low_r[JOIN_LOW_W]),
+          join_low_r[JOIN_LOW_W-1:0],
+          join_base_r
+        });
+        full_index_r <= join_index_r;
+        full_shift_r <= shift[join_index_r];
       end
 
       // Scale by the window shift
@@ -313,14 +348,24 @@ module wk_telem_period
         delta_index_r <= full_index_r;
       end
 
-      // Step the state toward its input
+      // Step the state toward its input, the low half and its carry first
+      high_valid_r <= delta_valid_r;
+      if (delta_valid_r) begin
+        high_index_r <= delta_index_r;
+        high_delta_r <= delta_r[AVG_STATE_W-1:STATE_LOW_W];
+      end
       for (int average = 0; average < NUM_AVERAGES; average++) begin
         if (delta_valid_r && (delta_index_r == 2'(average))) begin
-          if (negative_r[average]) begin
-            state_r[average] <= state_r[average] - delta_r;
-          end else begin
-            state_r[average] <= state_r[average] + delta_r;
-          end
+          logic [STATE_LOW_W:0] low_sum;
+          low_sum = {1'b0, state_r[average][STATE_LOW_W-1:0]} +
+              {1'b0, delta_r[STATE_LOW_W-1:0] ^ {STATE_LOW_W{negative_r[average]}}} +
+              (STATE_LOW_W + 1)'(negative_r[average]);
+          state_r[average][STATE_LOW_W-1:0] <= low_sum[STATE_LOW_W-1:0];
+          state_carry_r <= low_sum[STATE_LOW_W];
+        end
+        if (high_valid_r && (high_index_r == 2'(average))) begin
+          state_r[average][AVG_STATE_W-1:STATE_LOW_W] <= state_r[average][AVG_STATE_W-1:STATE_LOW_W] +
+              (high_delta_r ^ {STATE_HIGH_W{negative_r[average]}}) + STATE_HIGH_W'(state_carry_r);
         end
       end
     end
