@@ -19,6 +19,11 @@ PASSBAND = (0.01, 0.40)
 FLOOR_MARGIN_DB = 20.0
 LOBE_DB = 10.0
 FAULT_MARGIN = 1024
+
+
+def decimator_delay(ratio):
+    # Cycles from an input to the decimated sample of a steady passband tone, as specified
+    return int(math.floor(7.5 * ratio + 20.5 + 0.5))
 SETTLED_SAMPLES = 1024
 
 
@@ -137,8 +142,11 @@ def main():
                 fault_sites[site] = "invalid" if inside and start >= first and stop <= block["end"] else "either"
         previous = block
 
+        # The reference takes the input cycles that reached the block's samples, so that lines
+        # within one window width of each other keep the relative phases the bins saw
+        source_first = first - decimator_delay(ratio)
         segment = [s for s in run.segments if s[0] <= block["end"]][-1:]
-        if segment and (segment[0][0] > first or segment[0][1] != ratio):
+        if segment and (segment[0][0] > source_first or segment[0][1] != ratio):
             segment = []
         if block["step"] < 0:
             # Settings from reset: only the valid bits are known
@@ -184,7 +192,7 @@ def main():
                 continue
 
             # Reference powers of the block on the same codes
-            phase = (first - segment[-1][0])
+            phase = source_first - segment[-1][0]
             codes, signal = tables.block(ratio, site, phase, count)
             present = [r for r in results if r is not None]
             word_list = [r[0] for r in present]
