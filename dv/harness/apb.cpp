@@ -59,7 +59,8 @@ std::string Apb::tick(const PortSample& s, int64_t dut_cycle) {
       const ApbOp op = queue_.front();
       if (!s.pready) {
         ++waits_;
-        if (waits_ > max_wait_states) {
+        const bool snapshot = !op.write && op.addr >= 0xA400 && op.addr < 0xA800;
+        if (waits_ > (snapshot ? 2 * 256 : max_wait_states)) {
           std::snprintf(text, sizeof text, "APB %s 0x%04x: no ready after %d wait states",
                         op.write ? "write" : "read", op.addr, waits_);
           message = text;
@@ -79,8 +80,10 @@ std::string Apb::tick(const PortSample& s, int64_t dut_cycle) {
       result.wait_states = waits_;
       result.cycle = s.cycle;
       result.dut_cycle = dut_cycle;
+      // A snapshot word read also waits on copy writes; the model checks how long
+      const bool snapshot = !op.write && op.addr >= 0xA400 && op.addr < 0xA800;
       const int expected_waits = op.write ? 0 : 1;
-      if (waits_ != expected_waits) {
+      if (snapshot ? waits_ < expected_waits : waits_ != expected_waits) {
         std::snprintf(text, sizeof text, "APB %s 0x%04x: %d wait states, expected %d",
                       op.write ? "write" : "read", op.addr, waits_, expected_waits);
         message = text;

@@ -124,3 +124,49 @@ struct ToneSensors {
 };
 
 }  // namespace wk
+
+namespace wk {
+
+// One event log entry as software reads it
+struct LogEntry {
+  uint8_t type = 0;
+  uint8_t index = 0;
+  uint16_t data = 0;
+  uint32_t time = 0;
+};
+
+// Pop the oldest entry: LOG_DATA_LO first, then LOG_DATA_HI
+inline LogEntry pop_log(Context& ctx) {
+  const uint32_t low = ctx.read(WK_PCU_LOG_DATA_LO);
+  LogEntry e;
+  e.type = static_cast<uint8_t>(low >> 24);
+  e.index = static_cast<uint8_t>(low >> 16);
+  e.data = static_cast<uint16_t>(low);
+  e.time = ctx.read(WK_PCU_LOG_DATA_HI);
+  return e;
+}
+
+// Sensor codes that change every cycle, or hold still on the sites in `stuck`
+struct FaultSensors {
+  uint32_t stuck = 0;
+  uint64_t samples = 0;
+
+  void attach(Context& ctx) {
+    ctx.before_edge.push_back([this](PortSample& s) {
+      for (int i = 0; i < kNumSites; ++i) {
+        s.sense_code[i] = static_cast<uint16_t>((stuck >> (i % 32)) & 1u ? 500 : 500 + samples % 7);
+        s.sense_valid[i] = true;
+      }
+      ++samples;
+    });
+  }
+};
+
+// Sites enabled with their comparators out of reach and stuck detection on
+inline void program_fault_sites(Context& ctx, uint32_t stuck_limit, uint32_t good_limit) {
+  ctx.write_ok(WK_PCU_FAULT_STUCK_LIMIT, stuck_limit);
+  ctx.write_ok(WK_PCU_FAULT_GOOD_LIMIT, good_limit);
+  program_quiet_sites(ctx);
+}
+
+}  // namespace wk
