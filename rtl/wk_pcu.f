@@ -2,6 +2,7 @@ wk_pkg.sv
 wk_resdet_pkg.sv
 wk_telem_pkg.sv
 wk_cap_pkg.sv
+wk_damp_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
@@ -30,6 +31,9 @@ wk_telem_period.sv
 wk_telem.sv
 wk_cap_pi.sv
 wk_cap.sv
+wk_lfsr.sv
+wk_damp_bucket.sv
+wk_damp.sv
 wk_alloc_lane.sv
 wk_alloc_tree.sv
 wk_alloc.sv
@@ -39,6 +43,7 @@ wk_regs_sense.sv
 wk_regs_droop.sv
 wk_regs_spectrum.sv
 wk_regs_detect.sv
+wk_regs_damp.sv
 wk_regs_telem.sv
 wk_regs_cap.sv
 wk_regs_alloc.sv

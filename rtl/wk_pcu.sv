@@ -5,6 +5,7 @@ module wk_pcu
   import wk_resdet_pkg::*;
   import wk_telem_pkg::*;
   import wk_cap_pkg::*;
+  import wk_damp_pkg::*;
 #(
     parameter  int NUM_CORES   = 32,
     parameter  int NUM_SITES   = 8,
@@ -175,6 +176,11 @@ module wk_pcu
   logic                [     NUM_DOMAINS-1:0]               domain_hot;
   logic                                                     therm_event;
 
+  // Damping
+  damp_cfg_t                                                damp_cfg;
+  logic                [       NUM_CORES-1:0]               damp_pulse;
+  logic                [     NUM_DOMAINS-1:0]               damp_tight;
+
   // Capping
   cap_cfg_t                                                 cap_cfg;
   budget_t                                                  budget;
@@ -232,7 +238,6 @@ module wk_pcu
       .o_fault_enter(fault_enter)
   );
 
-  // Damping is not built, so no core receives a pulse
   wk_droop #(
       .NUM_SITES(NUM_SITES),
       .NUM_CORES(NUM_CORES)
@@ -242,7 +247,7 @@ module wk_pcu
       .i_site_level   (site_level),
       .i_site_mask    (site_mask),
       .i_cfg          (droop_cfg),
-      .i_damp_pulse   ('0),
+      .i_damp_pulse   (damp_pulse),
       .o_core_throttle(o_core_throttle),
       .o_clk_stretch  (o_clk_stretch),
       .o_domain_level (domain_level),
@@ -359,6 +364,20 @@ module wk_pcu
       .o_trip          (trip),
       .o_domain_hot    (domain_hot),
       .o_therm_event   (therm_event)
+  );
+
+  wk_damp #(
+      .NUM_CORES(NUM_CORES),
+      .NUM_SITES(NUM_SITES)
+  ) u_damp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_core_current(core_current),
+      .i_site_flag   (site_flag),
+      .i_site_mask   (site_mask),
+      .i_cfg         (damp_cfg),
+      .o_damp_pulse  (damp_pulse),
+      .o_tight       (damp_tight)
   );
 
   wk_cap u_cap (
@@ -503,6 +522,8 @@ module wk_pcu
       .i_sweep_site      (EVENT_INDEX_W'(sweep_site)),
       .i_sweep_peak_word (sweep_peak_word),
       .i_sweep_peak_power(sweep_peak_power),
+      .o_damp_cfg        (damp_cfg),
+      .i_damp_tight      (damp_tight),
       .o_telem_cfg       (telem_cfg),
       .i_package_energy  (package_energy),
       .i_period_energy   (period_energy),

@@ -19,9 +19,6 @@ lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_*.sv" -match "*'i_wdata'*"
 // The index of a resonance-set entry is a site number, so the copy takes only the bits of a site
 lint_off -rule UNUSEDSIGNAL -file "*/wk_regs_log.sv" -match "*'append_index'*"
 
-// Per-core current feeds damping, which is wired in a later change
-lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'core_current'*"
-
 // The allocator starts a fixed cycle after the strobe and takes the budget the capping unit registered
 // in the period before, so it needs no completion pulse
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'cap_done'*"
@@ -37,5 +34,6 @@ public_flat_rd -module "wk_resdet" -var "i_wide_tag"
 public_flat_rd -module "wk_resdet" -var "i_site_fault"
 public_flat_rd -module "wk_resdet" -var "i_boundary"
 
-// The testbench finds the event log through one of its signals
+// The testbench finds the damping unit and the event log through one of their signals
+public_flat_rd -module "wk_damp" -var "o_damp_pulse"
 public_flat_rd -module "wk_regs_log" -var "o_read_wait"

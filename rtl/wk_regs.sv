@@ -5,6 +5,7 @@ module wk_regs
   import wk_resdet_pkg::*;
   import wk_telem_pkg::*;
   import wk_cap_pkg::*;
+  import wk_damp_pkg::*;
 #(
     parameter  int NUM_CORES   = 32,
     parameter  int NUM_SITES   = 8,
@@ -78,6 +79,10 @@ module wk_regs
     input  logic        [EVENT_INDEX_W-1:0]               i_sweep_site,
     input  freq_word_t                                    i_sweep_peak_word,
     input  log_power_t                                    i_sweep_peak_power,
+
+    // Damping
+    output damp_cfg_t                   o_damp_cfg,
+    input  logic      [NUM_DOMAINS-1:0] i_damp_tight,
 
     // Telemetry
     output telem_cfg_t                            o_telem_cfg,
@@ -536,6 +541,21 @@ module wk_regs
       .i_sweep_peak_power(i_sweep_peak_power)
   );
 
+  wk_regs_damp u_damp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sel        (region_sel[REGION_DAMP]),
+      .i_offset     (addr_offset),
+      .i_wdata      (i_pwdata),
+      .i_write      (region_write[REGION_DAMP]),
+      .i_read       (region_read[REGION_DAMP]),
+      .o_mapped     (region_mapped[REGION_DAMP]),
+      .o_write_legal(region_legal[REGION_DAMP]),
+      .o_rdata      (region_rdata[REGION_DAMP]),
+      .o_cfg        (o_damp_cfg),
+      .i_tight      (i_damp_tight)
+  );
+
   wk_regs_telem u_telem (
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
@@ -581,9 +601,6 @@ module wk_regs
   );
 
   // Leave the regions of unbuilt units unmapped
-  assign region_mapped[REGION_DAMP] = 1'b0;
-  assign region_legal[REGION_DAMP]  = 1'b0;
-  assign region_rdata[REGION_DAMP]  = '0;
 
   // Reserve regions 0xB to 0xF
   for (genvar region = 32'(REGION_LOG) + 1; region < NUM_REGIONS; region++) begin : g_reserved
