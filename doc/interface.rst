@@ -2290,10 +2290,10 @@ Event log region, 0xA000
 Parts not yet built
 -------------------
 
-The following rules are settled for the units of later releases, and their
-tests are in the test plan.
-
-- The damping pulse of every core is 0.
+Every unit named in this document is built and wired at the top level. The
+requirements' later work (per-core LDO control, phase-aligned clock
+stretching, budget sharing between sockets, guardband tracking and learned
+voltage-frequency curves) is not part of this release.
 
 Unit interfaces
 ---------------
