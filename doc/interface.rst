@@ -430,16 +430,19 @@ words are signed 16-bit values with 8 fraction bits of ``log2``, so one LSB is
 of about ``256 * log2(A**2 / 2)``.
 
 The accuracy target is set against an FFT of the input codes rather than of
-``x``. For a block whose input, in calibrated units, is ``c[m]`` over the
-``N * R`` cycles of the block, the reference power is
+``x``. The input cycles of a block are the ``N * R`` cycles that end
+``round(7.5 * R + 20.5)`` cycles (the decimator's delay) before the cycle of
+the block's last sample. For a block whose input over those cycles, in
+calibrated units and with its mean removed, is ``c[m]``, the reference power is
 
 ``P_ref = |(32 / R) * sum over m of c[m] * h(m) * exp(-j * 2 * pi * W * m / (R * 2**24))|**2``
 
 with ``h(m)`` the window value of the decimated sample that cycle ``m``
 belongs to (1 without the window), computed in double precision, and the bin
 word must be within 0.25 dB (21 LSB) of ``256 * log2(P_ref / N**2) + K`` for a
-tone in the passband at least 20 dB above the floor. The decimator's delay
-shifts the phase of a steady tone and not its power.
+tone in the passband at least 20 dB above the floor. The alignment matters
+where several lines fall within one window width of a bin, because their
+relative phases then set the power.
 
 Results
 ~~~~~~~
