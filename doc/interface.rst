@@ -2413,3 +2413,9 @@ offset, the write data and the block's state only, never on the strobes. A
 block with loop-group registers also takes the apply strobe, which is high in
 the period-strobe cycle whose edge applies the loop group. The event log
 block alone can stretch a read, for a snapshot word.
+
+``wk_regs`` takes every unit's event pulses, sets the interrupt status bits
+from them and offers them to the event log, and takes ``o_avg`` of
+``wk_resdet`` for the snapshot copies. The DVFS fault cause is taken from the
+sequencer's status one cycle after its fault pulse, once the sequencer has
+registered it.
