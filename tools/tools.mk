@@ -13,7 +13,7 @@ SYNTH_SCRIPT ?= tools/synth.tcl
 
 # Commands that CI checks are on PATH
 TOOL_COMMANDS := poppy gatesyn
-SYNTH_SUMMARY ?= grep -E "FLOW-040|FLOW-046|^summary:|^Endpoint" | head -8
+SYNTH_SUMMARY ?= awk '/^endpoints:/ { done = 1 } !done && /FLOW-040|FLOW-046|^summary:|^Endpoint/' 
 
 # Worst setup slack per top-level instance, and the magnitude engines apart
 SYNTH_UNIT_SLACK ?= awk '/^endpoints:/ { on = 1; next } \
