@@ -164,7 +164,7 @@ synth: $(BUILD)/elab/design.f
 	@echo "synth: $(TOP) default build, slow corner"
 	@$(SYNTHESIS) $(SYNTH_SCRIPT) $< $(ROOT)/syn/wk_pcu.sdc $(BUILD)/synth $(JOBS) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -30 $(BUILD)/synth/synth.log; echo "synth: FAILED"; exit 1; }
-	@cat $(BUILD)/synth/synth.log | $(SYNTH_SUMMARY) > $(BUILD)/synth/summary.txt
+	@$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log > $(BUILD)/synth/summary.txt
 	@$(SYNTH_UNIT_SLACK) $(BUILD)/synth/synth.log | sort >> $(BUILD)/synth/summary.txt
 	@echo "synth: open timer on the netlist, slow and fast corners"
 	@for corner in SS FF; do \
