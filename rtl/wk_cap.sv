@@ -164,8 +164,8 @@ module wk_cap
   assign o_outputs = outputs;
 
   // ------------------------------------------------------------------
-  // Budget from registered values only, as a two-level tree; ties go to the
-  // ceiling and then to the lower-numbered limiter
+  // Form the budget from registered values only, as a two-level tree. Ties
+  // go to the ceiling and then to the lower-numbered limiter.
 
   always_comb begin
     budget_t  left;
@@ -206,7 +206,7 @@ module wk_cap
 
   assign o_budget = budget;
 
-  // Binding register and its change event
+  // Register the binding input and mark its changes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       binding_r     <= BIND_CEILING;

@@ -93,8 +93,8 @@ module wk_regs_cap
   assign o_mapped = (reg_sel != CAP_NONE);
   assign o_write_legal = reg_sel inside {CAP_LIMIT, CAP_KP, CAP_KI, CAP_EMERGENCY};
 
-  // Register the decode from the stable address; the limiter index is in
-  // bits [5:4] for the limiter blocks and in bits [3:2] for the integrals
+  // Register the decode from the stable address. The limiter index is in
+  // bits [5:4] for the limiter blocks and in bits [3:2] for the integrals.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       reg_sel_r <= CAP_NONE;
@@ -146,7 +146,7 @@ module wk_regs_cap
 
   assign o_rdata = rdata_r;
 
-  // Write the shadows; they move to the active copies at the apply edge
+  // Write the shadows, which move to the active copies at the apply edge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_r <= '0;

@@ -177,7 +177,7 @@ module wk_regs_telem
 
   assign o_rdata = rdata_r;
 
-  // Write the settings; shadows move to the active copies at the apply edge
+  // Write the settings, with the shadows moved to the active copies at the apply edge
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       weight_shadow_r <= {NUM_EVENTS{WEIGHT_RESET}};

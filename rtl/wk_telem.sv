@@ -56,7 +56,7 @@ module wk_telem
   logic                                                 trip_nxt;
   logic                                                 therm_event_r;
 
-  // Weighted event count of one core, as shift and add
+  // Weigh the event counts of one core by shift and add
   function automatic current_t estimate(input core_events_t events,
                                         input logic [NUM_EVENTS-1:0][EVENT_WEIGHT_W-1:0] weight);
     current_t sum;
@@ -68,7 +68,7 @@ module wk_telem
     return sum;
   endfunction
 
-  // First core of a domain, and its count of cores
+  // Find the first core of a domain
   function automatic int first_core(input int domain);
     for (int core = 0; core < NUM_CORES; core++) begin
       if (int'(core_domain(core, NUM_CORES)) == domain) return core;
@@ -205,11 +205,13 @@ module wk_telem
 
 `ifndef SYNTHESIS
   // Every estimate within the largest weighted count
-  property p_current_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) current_r[0] <= current_t'(CURRENT_MAX);
-  endproperty
-  a_current_bound :
-  assert property (p_current_bound);
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_bound
+    property p_current_bound;
+      @(posedge i_clk) disable iff (!i_rst_n) current_r[core] <= current_t'(CURRENT_MAX);
+    endproperty
+    a_current_bound :
+    assert property (p_current_bound);
+  end
 
   // Trip follows any hot flag
   property p_trip_from_hot;

@@ -91,8 +91,8 @@ module wk_telem_period
   logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] down_r;
   logic           [    NUM_AVERAGES-1:0][AVG_STATE_W-1:0] magnitude;
   logic           [    NUM_AVERAGES-1:0]                  negative_r;
-  logic           [    NUM_AVERAGES-1:0][    MUL_B_W-1:0] coef;
-  logic           [    NUM_AVERAGES-1:0][            4:0] shift;
+  logic           [    NUM_AVERAGES-1:0][    MUL_B_W-1:0] coef_r;
+  logic           [    NUM_AVERAGES-1:0][            4:0] shift_r;
   logic           [    NUM_AVERAGES-1:0][    MUL_B_W-1:0] coef_table;
   logic           [    NUM_AVERAGES-1:0][            4:0] shift_table;
   logic           [                 4:0]                  full_shift_r;
@@ -178,15 +178,15 @@ module wk_telem_period
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      coef  <= '0;
-      shift <= '0;
+      coef_r  <= '0;
+      shift_r <= '0;
     end else begin
-      coef  <= coef_table;
-      shift <= shift_table;
+      coef_r  <= coef_table;
+      shift_r <= shift_table;
     end
   end
 
-  // Magnitude of each difference
+  // Take the magnitude of each difference
   always_comb begin
     for (int average = 0; average < NUM_AVERAGES; average++) begin
       magnitude[average] = negative_r[average] ? down_r[average] : up_r[average];
@@ -207,7 +207,7 @@ module wk_telem_period
     end else if ((step >= STEP_AVG_FIRST) && (step <= STEP_AVG_LAST)) begin
       mul_a = offset[0] ? MUL_A_W'(magnitude[index][AVG_STATE_W-1:MUL_A_W]) :
           magnitude[index][MUL_A_W-1:0];
-      mul_b = coef[index];
+      mul_b = coef_r[index];
     end
   end
 
@@ -301,7 +301,7 @@ module wk_telem_period
       delta_valid_r <= 1'b0;
     end else begin
       // Form D both ways round and keep both, so that no adder feeds a mux
-      // within the cycle; the operand select takes |D| from them
+      // within the cycle. The operand select takes |D| from them.
       if (at_diff_r) begin
         for (int average = 0; average < NUM_AVERAGES; average++) begin
           logic [AVG_STATE_W-1:0] target;
@@ -338,7 +338,7 @@ module wk_telem_period
           join_base_r
         });
         full_index_r <= join_index_r;
-        full_shift_r <= shift[join_index_r];
+        full_shift_r <= shift_r[join_index_r];
       end
 
       // Scale by the window shift
