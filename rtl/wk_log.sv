@@ -1,4 +1,4 @@
-// Event log: holding registers, arbiter and FIFO
+// Event log arbiter and FIFO
 
 module wk_log
   import wk_pkg::*;
