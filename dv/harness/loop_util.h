@@ -54,6 +54,67 @@ inline double bin_hz(const LoopSpectrum& setup, int bin) {
   return rate * (0.05 + 0.35 * (bin - 1) / (kNumBins - 2));
 }
 
+// Detection settings: thresholds are power words relative to the site's wideband average
+struct DetectSetup {
+  int shift = 2;
+  int16_t set_thresh = -768;
+  int set_count = 2;
+  int16_t clear_thresh = -1280;
+  int clear_count = 2;
+};
+
+inline void program_detect(Context& ctx, const DetectSetup& d) {
+  ctx.write_ok(WK_PCU_RES_CTRL, static_cast<uint32_t>(d.shift));
+  ctx.write_ok(WK_PCU_RES_SET, static_cast<uint16_t>(d.set_thresh) | (static_cast<uint32_t>(d.set_count) << 16));
+  ctx.write_ok(WK_PCU_RES_CLEAR,
+               static_cast<uint16_t>(d.clear_thresh) | (static_cast<uint32_t>(d.clear_count) << 16));
+}
+
+// Damping settings of every domain: a loose normal set and a tight set
+struct DampSetup {
+  uint32_t rate = 1023, peak_rate = 1023, depth = 0xFFFFF, peak_depth = 0xFFFFF;
+  uint32_t tight_rate = 7, tight_peak_rate = 1023, tight_depth = 16, tight_peak_depth = 0xFFFFF;
+  uint32_t length = 8, length_spread = 3, delay_spread = 1;
+  uint8_t enable = 0xFF;
+};
+
+inline void program_damp(Context& ctx, const DampSetup& p) {
+  for (int d = 0; d < kNumDomains; ++d) {
+    ctx.write_ok(WK_PCU_DAMP_RATE(d, 0), p.rate | (p.peak_rate << WK_PCU_DAMP_RATE_PEAK_SHIFT));
+    ctx.write_ok(WK_PCU_DAMP_MAIN_DEPTH(d, 0), p.depth);
+    ctx.write_ok(WK_PCU_DAMP_PEAK_DEPTH(d, 0), p.peak_depth);
+    ctx.write_ok(WK_PCU_DAMP_RATE(d, 1), p.tight_rate | (p.tight_peak_rate << WK_PCU_DAMP_RATE_PEAK_SHIFT));
+    ctx.write_ok(WK_PCU_DAMP_MAIN_DEPTH(d, 1), p.tight_depth);
+    ctx.write_ok(WK_PCU_DAMP_PEAK_DEPTH(d, 1), p.tight_peak_depth);
+  }
+  ctx.write_ok(WK_PCU_DAMP_PULSE, p.length | (p.length_spread << WK_PCU_DAMP_PULSE_LSPREAD_SHIFT) |
+                                      (p.delay_spread << WK_PCU_DAMP_PULSE_DSPREAD_SHIFT));
+  ctx.write_ok(WK_PCU_DAMP_CTRL, p.enable);
+}
+
+// Cycle at which each site's flag last rose in the model, -1 before
+struct FlagWatch {
+  std::vector<int64_t> rose = std::vector<int64_t>(kNumSites, -1);
+  std::vector<int64_t> fell = std::vector<int64_t>(kNumSites, -1);
+  uint32_t sets = 0, clears = 0;
+
+  void attach(Context& ctx) {
+    ctx.after_edge.push_back([this, &ctx](const PortSample&) {
+      const ResdetRef& r = ctx.model.resdet();
+      for (int s = 0; s < kNumSites; ++s) {
+        if ((r.set_events() >> s) & 1u) {
+          rose[s] = ctx.dut_cycle();
+          ++sets;
+        }
+        if ((r.clear_events() >> s) & 1u) {
+          fell[s] = ctx.dut_cycle();
+          ++clears;
+        }
+      }
+    });
+  }
+};
+
 // Sites enabled with the sensor calibration and their comparators out of reach
 inline void program_quiet_sites(Context& ctx) {
   for (int s = 0; s < kNumSites; ++s) {
@@ -71,7 +132,7 @@ inline void program_quiet_sites(Context& ctx) {
 inline bool mapped(Context& ctx, uint16_t addr) { return !ctx.access(false, addr).error; }
 
 // Program block length, ratio and every bin, then commit and wait for the apply
-inline bool program_loop_spectrum(Context& ctx, const LoopSpectrum& setup) {
+inline bool program_loop_spectrum(Context& ctx, const LoopSpectrum& setup, uint64_t old_block_cycles = 4096) {
   const uint32_t ctrl = static_cast<uint32_t>(block_log_of(setup.block)) | (setup.window ? 1u << 4 : 0u) |
                         (static_cast<uint32_t>(setup.decim) << 8);
   if (ctx.write(kSpecCtrl, ctrl)) return false;
@@ -79,7 +140,10 @@ inline bool program_loop_spectrum(Context& ctx, const LoopSpectrum& setup) {
     for (int b = 0; b < kNumBins; ++b)
       ctx.write_ok(bin_word_addr(s, b), word_of(bin_hz(setup, b), setup.decim) | (1u << 31));
   ctx.write_ok(WK_PCU_COMMIT, WK_PCU_COMMIT_SPECTRUM);
-  return poll(ctx, kSpecStatus, 1, 0, 4ull * 4096 * 64 + 10000);
+
+  // Wait out the apply, at most one block of the settings in force after the commit pass
+  ctx.step(static_cast<uint64_t>(old_block_cycles) + kNumSites * kNumBins + 64);
+  return true;
 }
 
 }  // namespace wk

@@ -72,6 +72,7 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
   load.loop_hz = ctx.opt.get_double("loop_hz", spectrum.f_res);
   load.low = ctx.opt.get_double("low", load.low);
   load.spread_cycles = ctx.opt.get_double("spread", 0.0);
+  load.backlog_cycles = ctx.opt.get_double("backlog", load.backlog_cycles);
 
   const uint64_t block_cycles = static_cast<uint64_t>(spectrum.block) * spectrum.decim;
   const uint64_t window = std::max<uint64_t>(32768, ctx.opt.get_int("blocks", 8) * block_cycles);
@@ -101,18 +102,52 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
     ctx.info("the spectrum registers are not mapped in this build");
   }
 
+  // Detection, and damping with its tight set, left disabled for now
+  const bool have_detect = have_spectrum && mapped(ctx, WK_PCU_RES_CTRL);
+  const bool have_damping = mapped(ctx, WK_PCU_DAMP_CTRL);
+  DampSetup damp;
+  damp.tight_rate = static_cast<uint32_t>(ctx.opt.get_int("tight_rate", damp.tight_rate));
+  damp.tight_depth = static_cast<uint32_t>(ctx.opt.get_int("tight_depth", damp.tight_depth));
+  damp.length = static_cast<uint32_t>(ctx.opt.get_int("pulse", damp.length));
+  damp.length_spread = static_cast<uint32_t>(ctx.opt.get_int("pulse_spread", damp.length_spread));
+  damp.delay_spread = static_cast<uint32_t>(ctx.opt.get_int("delay_spread", damp.delay_spread));
+  FlagWatch flags;
+  flags.attach(ctx);
+  const int64_t loop_start = ctx.dut_cycle();
+  if (have_detect) program_detect(ctx, DetectSetup());
+  if (have_damping) {
+    damp.enable = 0;
+    program_damp(ctx, damp);
+  }
+
   // Damping off
   ctx.step(2 * block_cycles);
   const Figures off = measure(ctx, loop, window);
   print_figures(ctx, "damping off", off);
   if (have_spectrum) print_bins(ctx, spectrum);
 
+  // Detection times
+  if (have_detect) {
+    const uint32_t flagged = ctx.read(WK_PCU_RES_FLAGS);
+    for (int s = 0; s < kNumSites; ++s) {
+      if (flags.rose[s] >= 0)
+        ctx.info("site %d flagged %lld cycles (%.2f us, %.1f blocks) after the loop started", s,
+                 static_cast<long long>(flags.rose[s] - loop_start), (flags.rose[s] - loop_start) / 400.0,
+                 static_cast<double>(flags.rose[s] - loop_start) / static_cast<double>(block_cycles));
+    }
+    ctx.check(flagged == (1u << kNumSites) - 1u, "RES_FLAGS 0x%x with the loop at the resonance", flagged);
+  }
+
   // Damping on needs detection and damping in the build
-  const bool have_damping = mapped(ctx, WK_PCU_REGION_DAMP) && mapped(ctx, WK_PCU_REGION_RESDET);
-  if (!have_damping) {
-    ctx.check(false, "damping and detection are not mapped in this build, so the damping-on run cannot be made");
+  if (!have_detect || !have_damping) {
+    ctx.check(false, "%s not mapped in this build, so the damping-on run cannot be made",
+              have_detect ? "damping is" : have_damping ? "detection is" : "detection and damping are");
     return;
   }
+  damp.enable = 0xFF;
+  ctx.write_ok(WK_PCU_DAMP_CTRL, damp.enable);
+  ctx.expect_read(WK_PCU_DAMP_TIGHT, 0xFF, 0xFF, "DAMP_TIGHT with every site flagged");
+  ctx.step(2 * block_cycles);
   const Figures on = measure(ctx, loop, window);
   print_figures(ctx, "damping on", on);
 
