@@ -352,3 +352,39 @@ WK_SCENARIO(spectrum_fold, "a 62.5 MHz tone at R = 4 raises no bin, and beside a
 }
 
 }  // namespace wk
+
+namespace wk {
+
+WK_SCENARIO(spectrum_apply_edges, "commits placed around L_APPLY before a boundary, with SPEC_STATUS and BLOCK_COUNT read through each apply", 400000) {
+  calibrate_unity(ctx);
+  const SpectrumRegs& spectrum = ctx.model.spectrum();
+  const int64_t block_cycles = 1024 * 4;
+
+  // Commits that land L_APPLY + 1, L_APPLY and L_APPLY - 1 cycles before a boundary, then a
+  // commit late in a block with no other write before it
+  const int offsets[] = {SpectrumRegs::kApplyLatency + 1, SpectrumRegs::kApplyLatency,
+                         SpectrumRegs::kApplyLatency - 1, 600};
+  for (const int offset : offsets) {
+    if (!ctx.wait_until([&]() { return spectrum.last_boundary() >= 0 && !spectrum.pending(); }, 20000)) {
+      ctx.fail("no boundary with nothing pending");
+    }
+    const int64_t next = spectrum.last_boundary() + block_cycles;
+    const int tag = spectrum.tag();
+    write_at(ctx, next - offset, WK_PCU_COMMIT, WK_PCU_COMMIT_SPECTRUM);
+    ctx.info("commit %d cycles before the boundary at %lld", offset, static_cast<long long>(next));
+
+    // Read through the apply; the model compares every read
+    while (ctx.dut_cycle() < next + 4 * block_cycles && spectrum.pending()) {
+      ctx.read(kSpecStatus);
+      ctx.read(kSpecBlockCount);
+    }
+    ctx.read(kSpecStatus);
+    const int64_t applied = spectrum.last_boundary();
+    ctx.check(spectrum.tag() == ((tag + 1) & 0xFF), "no apply after the commit");
+    ctx.check(applied == (offset >= SpectrumRegs::kApplyLatency ? next : next + block_cycles),
+              "applied at %lld, expected %lld", static_cast<long long>(applied),
+              static_cast<long long>(offset >= SpectrumRegs::kApplyLatency ? next : next + block_cycles));
+  }
+}
+
+}  // namespace wk
