@@ -36,10 +36,11 @@ set_thread_count $threads
 read_rtl -top wk_pcu {*}$parameters {*}$files
 read_sdc $sdc
 
-# Build for 2,150 ps and time against the constraints' 2,500 ps. Built at the
+# Build for 1,950 ps and time against the constraints' 2,500 ps. Built at the
 # constraint itself, the tool spends all spare time on area down to its own
-# layout estimate, which reads 100 to 360 ps more hopeful than its timer.
-synthesize -period 2150
+# layout estimate, which on the whole design reads up to 360 ps more hopeful
+# than its timer (2,150 ps still left 157 ps to find).
+synthesize -period 1950
 write_netlist $out/wk_pcu.v
 
 # Reports
