@@ -666,9 +666,9 @@ While a sweep runs, the swept bin raises no flag (rule 2), its average
 restarts at every step because its word changes, and a write to
 ``SWEEP_CTRL``, ``SWEEP_START``, ``SWEEP_STEP`` or ``SWEEP_COUNT`` completes
 with ``PSLVERR`` and changes nothing. After the end the bin returns to its
-committed word as `Settings and apply`_ describes. The swept bin must be
-enabled in its ``BIN_WORD``, because results with the ``OK`` bit clear do not
-count. A reset ends a sweep with no done event.
+committed word as `Settings and apply`_ describes. Enable the bin you sweep in
+its ``BIN_WORD``, because results with the ``OK`` bit clear do not count. A
+reset ends a sweep with no done event.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
