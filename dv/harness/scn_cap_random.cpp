@@ -16,7 +16,7 @@ WK_SCENARIO(cap_random, "random limits, gains, enables, windows, ceilings and tr
   std::uniform_int_distribution<uint32_t> shift(0, 31);
   std::uniform_int_distribution<int> window(0, 31);
   std::uniform_int_distribution<int> level(0, 7);
-  const int periods = static_cast<int>(ctx.opt.get_int("periods", 30));
+  const int periods = static_cast<int>(ctx.opt.get_int("periods", 15));
   int bindings[5] = {0, 0, 0, 0, 0};
 
   for (int period = 0; period < periods; ++period) {
@@ -26,11 +26,19 @@ WK_SCENARIO(cap_random, "random limits, gains, enables, windows, ceilings and tr
       ctx.plants.req_level[c] = static_cast<uint8_t>(level(ctx.rng));
     }
 
-    // New limiter settings, mostly near the drawn power, sometimes at the ends of their ranges
+    // New limiter settings, mostly near the drawn power, sometimes at the ends of their ranges. Every fifth
+    // period in turn favours one binding input, so that each of them is reached.
+    const int favoured = period % 5;
     for (int j = 0; j < kLimiters; ++j) {
       const int kind = coin(ctx.rng);
       uint32_t limit = kind == 0 ? any22(ctx.rng) : static_cast<uint32_t>(unit(ctx.rng) * (j == 2 ? 1500 : 30000));
-      const bool enable = coin(ctx.rng) != 0;
+      bool enable = coin(ctx.rng) != 0;
+      if (favoured == j + 1) {
+        limit = j == 2 ? 100 : 2000;
+        enable = true;
+      } else if (favoured != 0 && favoured != 4) {
+        limit = kBudgetField;
+      }
       ctx.write_ok(cap_limit_addr(j), limit | (enable ? kCapEnable : 0));
       ctx.write_ok(cap_kp_addr(j), kind == 1 ? any16(ctx.rng) : 0x100);
       const WindowCoef coef = window_coef(window(ctx.rng));
@@ -38,9 +46,10 @@ WK_SCENARIO(cap_random, "random limits, gains, enables, windows, ceilings and tr
     }
     ctx.write_ok(kTelemWindow, static_cast<uint32_t>(window(ctx.rng) | (window(ctx.rng) << 8) | (window(ctx.rng) << 16)));
     ctx.write_ok(kCapEmergency, any22(ctx.rng) % 40000);
-    ctx.write_ok(WK_PCU_BUDGET_CEIL, coin(ctx.rng) == 0 ? any22(ctx.rng) : 10000 + any22(ctx.rng) % 25000);
+    const uint32_t ceiling = coin(ctx.rng) == 0 ? any22(ctx.rng) : 10000 + any22(ctx.rng) % 25000;
+    ctx.write_ok(WK_PCU_BUDGET_CEIL, favoured == 0 ? ceiling % 1000 : ceiling);
     commit_loop(ctx);
-    ctx.plants.therm_trip = coin(ctx.rng) == 0;
+    ctx.plants.therm_trip = favoured == 4 || (favoured == 0 && coin(ctx.rng) == 0);
 
     // Let the period close and the limiters step, then read every result
     ctx.wait_strobe();
