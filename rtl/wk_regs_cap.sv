@@ -36,13 +36,13 @@ module wk_regs_cap
   localparam int BINDING_FIELD = 24;
   localparam int LIMITER_W = 2;
 
-  // Reset gains follow the reset windows: 1 ms for the short power and the
-  // current, 1.26 s for the long power
-  localparam logic [GAIN_W-1:0] KP_RESET = GAIN_W'(16'h0100);
-  localparam logic [GAIN_W-1:0] KI_FAST_RESET = GAIN_W'(41734);
-  localparam logic [KI_SHIFT_W-1:0] SHIFT_FAST_RESET = KI_SHIFT_W'(6);
-  localparam logic [GAIN_W-1:0] KI_SLOW_RESET = GAIN_W'(34056);
-  localparam logic [KI_SHIFT_W-1:0] SHIFT_SLOW_RESET = KI_SHIFT_W'(16);
+  // Reset gains are the recommended ones for the reset windows, 1 ms for the
+  // short power and the current and 1.26 s for the long power
+  localparam logic [GAIN_W-1:0] KP_RESET = GAIN_W'(16'h0400);
+  localparam logic [GAIN_W-1:0] KI_FAST_RESET = GAIN_W'(32605);
+  localparam logic [KI_SHIFT_W-1:0] SHIFT_FAST_RESET = KI_SHIFT_W'(3);
+  localparam logic [GAIN_W-1:0] KI_SLOW_RESET = GAIN_W'(26606);
+  localparam logic [KI_SHIFT_W-1:0] SHIFT_SLOW_RESET = KI_SHIFT_W'(13);
 
   typedef enum logic [3:0] {
     CAP_NONE,
