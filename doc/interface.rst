@@ -1130,13 +1130,16 @@ resume from it when the trip clears.
 Recommended gains
 ~~~~~~~~~~~~~~~~~
 
-When the power reported for a period tracks the budget with a gain near 1,
-the loop settles fastest without overshoot with ``KP = 0x100`` and ``KI`` and
-``KI_SHIFT`` equal to ``C_w`` and ``s_w`` of the window setting of the
-limiter's average, which gives an integral gain of ``a_w`` per period. With a
-plant gain of 1 this puts both poles of the loop at the average's own rate,
-which is critically damped, and a lower plant gain slows the loop in
-proportion. The reset values follow this rule for the reset window settings.
+Use ``KP = 0x400`` (4.0) and an integral gain of ``6.25 * a_w`` per period,
+where ``w`` is the window setting of the limiter's average, that is
+``KI = round(C_w * 25 / 32)`` and ``KI_SHIFT = s_w - 3``. When the power
+reported for a period follows the budget with a gain of 1, this places both
+poles of the loop at ``2.5 * a_w``, which is critically damped. Note that a
+limiter that does not bind holds its integrator at the budget, so after a
+load step the budget must first come down from the ceiling to the power the
+load draws before the average turns. A larger ``KP`` shortens that time, and
+a ceiling set near the package's highest demand shortens it too. The reset
+values follow this rule for the reset window settings.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2110,12 +2113,12 @@ registers at 0x7000 + 16 j.
    * - 0x004 + 16 j
      - ``CAP_KP``
      - SH
-     - [15:0] ``KP`` 0x100
+     - [15:0] ``KP`` 0x400
    * - 0x008 + 16 j
      - ``CAP_KI``
      - SH
-     - [15:0] ``KI``; [20:16] ``KI_SHIFT``. Reset 41734 and 6 for limiters 0
-       and 2, 34056 and 16 for limiter 1.
+     - [15:0] ``KI``; [20:16] ``KI_SHIFT``. Reset 32605 and 3 for limiters 0
+       and 2, 26606 and 13 for limiter 1.
    * - 0x00C + 16 j
      - ``CAP_OUTPUT``
      - RO
