@@ -11,26 +11,26 @@ module wk_decim_lane
     parameter int CIC_ORDER = 4,
     parameter int DC_SHIFT = 8
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
-    input  logic                                    i_clear,
-    input  cal_t                                    i_sample,
-    input  logic         [CIC_ORDER-1:0]            i_comb_step,
-    input  logic                                    i_scale,
-    input  logic         [  SHIFT_W-1:0]            i_shift,
-    input  logic                                    i_push,
-    input  logic                                    i_pair_load,
-    input  logic         [          1:0]            i_pair_step,
-    input  logic                                    i_pair_offset,
-    input  logic         [    MULTS-1:0][TAP_W-1:0] i_coef,
-    input  logic                                    i_acc_step,
-    input  logic                                    i_acc_first,
-    input  logic                                    i_round,
-    input  logic                                    i_dc,
-    input  logic                                    i_warm,
-    input  logic                                    i_seed,
-    input  logic                                    i_out,
-    output spec_sample_t                            o_sample
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
+    input  logic                                  i_clear,
+    input  cal_t                                  i_sample,
+    input  logic         [CIC_ORDER:0]            i_comb_step,
+    input  logic                                  i_scale,
+    input  logic         [SHIFT_W-1:0]            i_shift,
+    input  logic                                  i_push,
+    input  logic                                  i_pair_load,
+    input  logic         [        1:0]            i_pair_step,
+    input  logic                                  i_pair_offset,
+    input  logic         [  MULTS-1:0][TAP_W-1:0] i_coef,
+    input  logic                                  i_acc_step,
+    input  logic                                  i_acc_first,
+    input  logic                                  i_round,
+    input  logic                                  i_dc,
+    input  logic                                  i_warm,
+    input  logic                                  i_seed,
+    input  logic                                  i_out,
+    output spec_sample_t                          o_sample
 );
 
   localparam int CENTER = (TAPS - 1) / 2;
@@ -40,6 +40,11 @@ module wk_decim_lane
   localparam int DATA_FRAC = 5;
   localparam int SUM_W = DATA_W + 1;
   localparam int PRODUCT_W = SUM_W + TAP_W;
+  localparam int TAP_LOW_W = TAP_W / 2;
+  localparam int TAP_HIGH_W = TAP_W - TAP_LOW_W;
+  localparam int PART_LOW_W = SUM_W + TAP_LOW_W + 1;
+  localparam int PART_HIGH_W = SUM_W + TAP_HIGH_W;
+  localparam int HALF_W = CIC_W / 2;
   localparam int PRODUCT_DROP = TAP_FRAC - DATA_FRAC;
   localparam int TERM_W = PRODUCT_W - PRODUCT_DROP;
   localparam int PAIR_W = TERM_W + 1;
@@ -56,57 +61,90 @@ module wk_decim_lane
   typedef logic signed [DATA_W-1:0] data_t;
 
   // Input filter and integrators
-  logic signed  [    CAL_W-1:0] centered;
-  logic signed  [    CAL_W-1:0] last_r;
-  logic signed  [    PRE_W-1:0] pre_r;
-  cic_t         [CIC_ORDER-1:0] integ_r;
+  logic signed  [      CAL_W-1:0]             centered;
+  logic signed  [      CAL_W-1:0]             last_r;
+  logic signed  [      PRE_W-1:0]             pre_r;
+  logic                                       pre_sign_r;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] integ_low_r;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] integ_high_r;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] integ_low_in;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] integ_high_in;
+  logic         [  CIC_ORDER-1:0][  HALF_W:0] low_sum;
+  logic         [  CIC_ORDER-1:0]             carry_r;
+  logic         [     HALF_W-1:0]             tap_low_r;
 
   // Combs and scaling
-  cic_t         [CIC_ORDER-1:0] comb_in;
-  cic_t         [CIC_ORDER-1:0] comb_delay_r;
-  cic_t         [CIC_ORDER-1:0] comb_r;
-  data_t                        scaled;
-  data_t                        scaled_r;
+  cic_t         [  CIC_ORDER-1:0]             comb_in;
+  cic_t         [  CIC_ORDER-1:0]             comb_delay_r;
+  cic_t         [  CIC_ORDER-1:0]             comb_r;
+  data_t                                      scaled;
+  data_t                                      scaled_r;
 
   // Compensating filter
-  data_t        [ LINE_LEN-1:0] line_r;
-  logic signed  [    SUM_W-1:0] sum_nxt      [MULTS];
-  logic signed  [    SUM_W-1:0] sum_r        [MULTS];
-  logic signed  [PRODUCT_W-1:0] product      [MULTS];
-  logic signed  [   TERM_W-1:0] term_r       [MULTS];
-  logic signed  [   PAIR_W-1:0] pair_r       [    2];
-  logic signed  [   QUAD_W-1:0] quad_r;
-  logic signed  [    ACC_W-1:0] acc_r;
-  logic signed  [    ACC_W-1:0] rounded;
-  logic signed  [ FILTER_W-1:0] filter_r;
+  data_t        [   LINE_LEN-1:0]             line_r;
+  logic signed  [      SUM_W-1:0]             sum_nxt       [MULTS];
+  logic signed  [      SUM_W-1:0]             sum_r         [MULTS];
+  logic signed  [ PART_LOW_W-1:0]             part_low_r    [MULTS];
+  logic signed  [PART_HIGH_W-1:0]             part_high_r   [MULTS];
+  logic signed  [  PRODUCT_W-1:0]             product       [MULTS];
+  logic signed  [     TERM_W-1:0]             term_r        [MULTS];
+  logic signed  [     PAIR_W-1:0]             pair_r        [    2];
+  logic signed  [     QUAD_W-1:0]             quad_r;
+  logic signed  [      ACC_W-1:0]             acc_r;
+  logic signed  [      ACC_W-1:0]             rounded;
+  logic signed  [   FILTER_W-1:0]             filter_r;
 
   // DC blocker and output
-  logic signed  [     DC_W-1:0] level_r;
-  logic signed  [   DIFF_W-1:0] diff_nxt;
-  logic signed  [   DIFF_W-1:0] diff_r;
-  spec_sample_t                 sample_r;
+  logic signed  [       DC_W-1:0]             level_r;
+  logic signed  [     DIFF_W-1:0]             diff_nxt;
+  logic signed  [     DIFF_W-1:0]             diff_r;
+  spec_sample_t                               sample_r;
 
   // Center the input and apply the 2-tap filter
   assign centered = {~i_sample[CAL_W-1], i_sample[CAL_W-2:0]};
 
+  // Integrate in two halves; the upper half runs one cycle behind the lower
+  // one and takes its registered carry, so that no carry chain spans the width
+  always_comb begin
+    integ_low_in[0]  = HALF_W'(pre_r);
+    integ_high_in[0] = {HALF_W{pre_sign_r}};
+    for (int k = 1; k < CIC_ORDER; k++) begin
+      integ_low_in[k]  = integ_low_r[k-1];
+      integ_high_in[k] = integ_high_r[k-1];
+    end
+    for (int k = 0; k < CIC_ORDER; k++) begin
+      low_sum[k] = (HALF_W + 1)'(integ_low_r[k]) + (HALF_W + 1)'(integ_low_in[k]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      last_r  <= '0;
-      pre_r   <= '0;
-      integ_r <= '0;
+      last_r       <= '0;
+      pre_r        <= '0;
+      pre_sign_r   <= 1'b0;
+      integ_low_r  <= '0;
+      integ_high_r <= '0;
+      carry_r      <= '0;
+      tap_low_r    <= '0;
     end else begin
-      last_r <= centered;
-      pre_r <= PRE_W'(centered) + PRE_W'(last_r);
-      integ_r[0] <= integ_r[0] + CIC_W'(pre_r);
-      for (int k = 1; k < CIC_ORDER; k++) begin
-        integ_r[k] <= integ_r[k] + integ_r[k-1];
+      last_r     <= centered;
+      pre_r      <= PRE_W'(centered) + PRE_W'(last_r);
+      pre_sign_r <= pre_r[PRE_W-1];
+      for (int k = 0; k < CIC_ORDER; k++) begin
+        carry_r[k] <= low_sum[k][HALF_W];
+        integ_low_r[k] <= low_sum[k][HALF_W-1:0];
+        integ_high_r[k] <= integ_high_r[k] + integ_high_in[k] + HALF_W'(carry_r[k]);
+      end
+      if (i_comb_step[0]) begin
+        tap_low_r <= integ_low_r[CIC_ORDER-1];
       end
     end
   end
 
-  // Run each comb one cycle after the one before it
+  // Join the halves of the last integrator one cycle after the tick, then run
+  // each comb one cycle after the one before it
   always_comb begin
-    comb_in[0] = integ_r[CIC_ORDER-1];
+    comb_in[0] = {integ_high_r[CIC_ORDER-1], tap_low_r};
     for (int k = 1; k < CIC_ORDER; k++) begin
       comb_in[k] = comb_r[k-1];
     end
@@ -123,7 +161,7 @@ module wk_decim_lane
       line_r <= '0;
     end else begin
       for (int k = 0; k < CIC_ORDER; k++) begin
-        if (i_comb_step[k]) begin
+        if (i_comb_step[k+1]) begin
           comb_delay_r[k] <= comb_in[k];
           comb_r[k] <= comb_in[k] - comb_delay_r[k];
         end
@@ -150,23 +188,32 @@ module wk_decim_lane
       end else begin
         sum_nxt[j] = '0;
       end
-      product[j] = PRODUCT_W'(sum_r[j]) * PRODUCT_W'($signed(i_coef[j]));
+      product[j] = (PRODUCT_W'(part_high_r[j]) <<< TAP_LOW_W) + PRODUCT_W'(part_low_r[j]);
     end
   end
 
-  // Multiply, add the four products, accumulate over the steps
+  // Multiply by the two halves of the coefficient, join the partial products,
+  // add the four products, accumulate over the steps
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      sum_r  <= '{default: '0};
+      sum_r <= '{default: '0};
+      part_low_r <= '{default: '0};
+      part_high_r <= '{default: '0};
       term_r <= '{default: '0};
       pair_r <= '{default: '0};
       quad_r <= '0;
-      acc_r  <= '0;
+      acc_r <= '0;
     end else begin
       if (i_pair_load) begin
         sum_r <= sum_nxt;
       end
       for (int j = 0; j < MULTS; j++) begin
+        part_low_r[j] <= PART_LOW_W'(sum_r[j]) * PART_LOW_W'($signed(
+            {1'b0, i_coef[j][TAP_LOW_W-1:0]}
+        ));
+        part_high_r[j] <= PART_HIGH_W'(sum_r[j]) * PART_HIGH_W'($signed(
+            i_coef[j][TAP_W-1:TAP_LOW_W]
+        ));
         term_r[j] <= product[j][PRODUCT_W-1:PRODUCT_DROP];
       end
       pair_r[0] <= PAIR_W'(term_r[0]) + PAIR_W'(term_r[1]);
