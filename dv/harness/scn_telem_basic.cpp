@@ -50,6 +50,14 @@ WK_SCENARIO(telem_basic, "current estimates, period and package energy, averages
     for (int step = 0; step < 4; ++step) {
       for (int d = 0; d < kNumDomains; ++d) ctx.plants.temp[d] = static_cast<uint16_t>(temp(ctx.rng));
       ctx.plants.therm_trip = period % 5 == 3 && step == 1;
+      if (step == 2 && period % 3 == 2) {
+        // New trip point, enables and hysteresis, sometimes at or above the trip point so that no flag clears
+        std::uniform_int_distribution<uint32_t> trip_temp(620, 780);
+        std::uniform_int_distribution<uint32_t> hyst(0, 1023);
+        std::uniform_int_distribution<uint32_t> enables(0, 255);
+        ctx.write_ok(kThermLimit, trip_temp(ctx.rng) | (hyst(ctx.rng) << 16));
+        ctx.write_ok(kThermCtrl, enables(ctx.rng));
+      }
       ctx.step(900);
       ctx.read(kThermStatus);
       if (ctx.read(WK_PCU_IRQ_STATUS) & (1u << 6)) {
