@@ -23,16 +23,39 @@ module wk_goertzel_pipe
     output logic signed [LANES-1:0][GSTATE_W-1:0] o_snap_s2
 );
 
-  // The product c * s1 is formed from four slices of s1, three of 11 bits
-  // and a signed top slice of 9
-  localparam int SLICE_W = 11;
-  localparam int TOP_LSB = 3 * SLICE_W;
+  // The product c * s1 is formed from seven 6-bit slices of s1, the top one
+  // signed. Five are summed in stage 2 and the top two in stage 3.
+  localparam int SLICE_W = 6;
+  localparam int SLICES = GSTATE_W / SLICE_W;
+  localparam int LOW_SLICES = 5;
+  localparam int TOP_SLICES = SLICES - LOW_SLICES;
   localparam int PART_W = COEF_W + SLICE_W + 1;
-  localparam int LOW_W = PART_W + 2 * SLICE_W + 2;
+  localparam int LOW_W = PART_W + (LOW_SLICES - 1) * SLICE_W + 3;
   localparam int HIGH_W = LOW_W - COEF_FRAC;
   localparam logic signed [LOW_W-1:0] ROUND_HALF = LOW_W'(1) <<< (COEF_FRAC - 1);
 
   typedef logic signed [GSTATE_W-1:0] state_t;
+  typedef logic signed [PART_W-1:0] part_t;
+
+  // Sum of the low partial products and the rounding half above the fraction
+  function automatic logic signed [HIGH_W-1:0] low_high(input part_t [LOW_SLICES-1:0] parts);
+    logic signed [LOW_W-1:0] sum;
+    sum = ROUND_HALF;
+    for (int slice = 0; slice < LOW_SLICES; slice++) begin
+      sum = sum + (LOW_W'(parts[slice]) <<< (slice * SLICE_W));
+    end
+    return HIGH_W'(sum >>> COEF_FRAC);
+  endfunction
+
+  // Sum of the top partial products in state units, wrapping
+  function automatic state_t top_sum(input part_t [TOP_SLICES-1:0] parts);
+    state_t sum;
+    sum = '0;
+    for (int slice = 0; slice < TOP_SLICES; slice++) begin
+      sum = sum + (GSTATE_W'(parts[slice]) <<< ((LOW_SLICES + slice) * SLICE_W - COEF_FRAC));
+    end
+    return sum;
+  endfunction
 
   // Recursion state per lane
   state_t [LANES-1:0] s1_r;
@@ -54,10 +77,7 @@ module wk_goertzel_pipe
   logic stage1_valid_r;
   logic [SLOT_W-1:0] stage1_slot_r;
   logic stage1_last_r;
-  logic signed [PART_W-1:0] part0_r;
-  logic signed [PART_W-1:0] part1_r;
-  logic signed [PART_W-1:0] part2_r;
-  logic signed [PART_W-1:0] part3_r;
+  part_t [SLICES-1:0] part_r;
   state_t stage1_diff_r;
 
   // Stage 2: low slices summed with the rounding constant
@@ -65,7 +85,7 @@ module wk_goertzel_pipe
   logic [SLOT_W-1:0] stage2_slot_r;
   logic stage2_last_r;
   logic signed [HIGH_W-1:0] low_high_r;
-  logic signed [PART_W-1:0] stage2_part3_r;
+  part_t [TOP_SLICES-1:0] stage2_top_r;
   state_t stage2_diff_r;
 
   // Stage 3: product scaled back to state units
@@ -126,15 +146,15 @@ module wk_goertzel_pipe
   always_ff @(posedge i_clk) begin
     stage1_slot_r <= issue_slot_r;
     stage1_last_r <= issue_last_r;
-    part0_r <= operand_coef_r * $signed({1'b0, operand_s1_r[SLICE_W-1:0]});
-    part1_r <= operand_coef_r * $signed({1'b0, operand_s1_r[2*SLICE_W-1:SLICE_W]});
-    part2_r <= operand_coef_r * $signed({1'b0, operand_s1_r[TOP_LSB-1:2*SLICE_W]});
-    part3_r <= operand_coef_r * $signed(operand_s1_r[GSTATE_W-1:TOP_LSB]);
+    for (int slice = 0; slice < SLICES - 1; slice++) begin
+      part_r[slice] <= operand_coef_r * $signed({1'b0, operand_s1_r[slice*SLICE_W+:SLICE_W]});
+    end
+    part_r[SLICES-1] <= operand_coef_r * $signed(operand_s1_r[GSTATE_W-1-:SLICE_W]);
     stage1_diff_r <= GSTATE_W'(i_x) - operand_s2_r;
   end
 
-  // Add the three low partial products and the rounding half; the bits below
-  // the coefficient fraction cannot carry into the top product, so they go
+  // Add the low partial products and the rounding half; the bits below the
+  // coefficient fraction cannot carry into the top products, so they go
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       stage2_valid_r <= 1'b0;
@@ -146,13 +166,12 @@ module wk_goertzel_pipe
   always_ff @(posedge i_clk) begin
     stage2_slot_r <= stage1_slot_r;
     stage2_last_r <= stage1_last_r;
-    low_high_r <= HIGH_W'((LOW_W'(part0_r) + (LOW_W'(part1_r) <<< SLICE_W) +
-                           (LOW_W'(part2_r) <<< (2 * SLICE_W)) + ROUND_HALF) >>> COEF_FRAC);
-    stage2_part3_r <= part3_r;
+    low_high_r <= low_high(part_r[LOW_SLICES-1:0]);
+    stage2_top_r <= part_r[SLICES-1:LOW_SLICES];
     stage2_diff_r <= stage1_diff_r;
   end
 
-  // Add the top partial product. Only the state width is kept, because the
+  // Add the top partial products. Only the state width is kept, because the
   // state arithmetic wraps and its true value always fits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -165,7 +184,7 @@ module wk_goertzel_pipe
   always_ff @(posedge i_clk) begin
     stage3_slot_r <= stage2_slot_r;
     stage3_last_r <= stage2_last_r;
-    product_r <= GSTATE_W'(low_high_r) + (GSTATE_W'(stage2_part3_r) <<< (TOP_LSB - COEF_FRAC));
+    product_r <= GSTATE_W'(low_high_r) + top_sum(stage2_top_r);
     stage3_diff_r <= stage2_diff_r;
   end
 
