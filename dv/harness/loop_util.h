@@ -10,10 +10,7 @@
 
 namespace wk {
 
-// Spectrum region, from the specification's register table
-constexpr uint16_t kSpecCtrl = 0x3000;
-constexpr uint16_t kSpecStatus = 0x3004;
-constexpr uint16_t kBlockCount = 0x300C;
+// Spectrum region entries
 inline uint16_t bin_word_addr(int site, int bin) { return static_cast<uint16_t>(0x3400 + 4 * (16 * site + bin)); }
 inline uint16_t bin_power_addr(int site, int bin) { return static_cast<uint16_t>(0x3800 + 4 * (16 * site + bin)); }
 inline uint16_t wide_power_addr(int site) { return static_cast<uint16_t>(0x3C00 + 4 * site); }
@@ -135,7 +132,7 @@ inline bool mapped(Context& ctx, uint16_t addr) { return !ctx.access(false, addr
 inline bool program_loop_spectrum(Context& ctx, const LoopSpectrum& setup, uint64_t old_block_cycles = 4096) {
   const uint32_t ctrl = static_cast<uint32_t>(block_log_of(setup.block)) | (setup.window ? 1u << 4 : 0u) |
                         (static_cast<uint32_t>(setup.decim) << 8);
-  if (ctx.write(kSpecCtrl, ctrl)) return false;
+  if (ctx.write(WK_PCU_SPEC_CTRL, ctrl)) return false;
   for (int s = 0; s < kNumSites; ++s)
     for (int b = 0; b < kNumBins; ++b)
       ctx.write_ok(bin_word_addr(s, b), word_of(bin_hz(setup, b), setup.decim) | (1u << 31));

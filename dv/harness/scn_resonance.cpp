@@ -95,7 +95,7 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
            pdn.f_res / 1e6, loop.pdn.impedance(0.0) * 1e3);
 
   // Spectrum path, where the build has it
-  const bool have_spectrum = mapped(ctx, kSpecCtrl);
+  const bool have_spectrum = mapped(ctx, WK_PCU_SPEC_CTRL);
   if (have_spectrum) {
     if (!program_loop_spectrum(ctx, spectrum)) ctx.fail("spectrum settings were not applied");
   } else {
@@ -106,9 +106,11 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
   const bool have_detect = have_spectrum && mapped(ctx, WK_PCU_RES_CTRL);
   const bool have_damping = mapped(ctx, WK_PCU_DAMP_CTRL);
   DampSetup damp;
-  damp.tight_rate = static_cast<uint32_t>(ctx.opt.get_int("tight_rate", damp.tight_rate));
   damp.tight_depth = static_cast<uint32_t>(ctx.opt.get_int("tight_depth", damp.tight_depth));
-  damp.length = static_cast<uint32_t>(ctx.opt.get_int("pulse", damp.length));
+  // Pulses of one and a half loop periods, and a tight rate just above the loop's mean estimate
+  damp.tight_rate = static_cast<uint32_t>(ctx.opt.get_int("tight_rate", 8));
+  const int64_t pulse = std::lround(1.5 * kClockHz / load.loop_hz);
+  damp.length = static_cast<uint32_t>(ctx.opt.get_int("pulse", std::clamp<int64_t>(pulse, 1, 255)));
   damp.length_spread = static_cast<uint32_t>(ctx.opt.get_int("pulse_spread", damp.length_spread));
   damp.delay_spread = static_cast<uint32_t>(ctx.opt.get_int("delay_spread", damp.delay_spread));
   FlagWatch flags;
