@@ -24,8 +24,9 @@ module wk_sense_site
   localparam int NUM_FLAGS = 2;
   localparam int DIGITS = (SENSE_CODE_W + 1) / 2;
   localparam int MULTIPLE_W = CAL_GAIN_W + 2;
-  localparam int GAIN_HALF_W = CAL_GAIN_W / 2;
-  localparam int HALF_PRODUCT_W = CAL_OFFSET_W + GAIN_HALF_W + 1;
+  localparam int GAIN_PARTS = 3;
+  localparam int GAIN_PART_W = (CAL_GAIN_W + GAIN_PARTS - 1) / GAIN_PARTS;
+  localparam int PART_PRODUCT_W = CAL_OFFSET_W + GAIN_PART_W + 1;
   localparam int NEG_POINT_W = CAL_FULL_W - CAL_GAIN_FRAC;
   localparam logic signed [CAL_FULL_W-1:0] ROUND_HALF = CAL_FULL_W'(1) <<< (CAL_GAIN_FRAC - 1);
   localparam logic [FAULT_CNT_W-1:0] COUNT_MAX = '1;
@@ -37,79 +38,78 @@ module wk_sense_site
   typedef logic [FAULT_CNT_W-1:0] count_t;
 
   // Preparation stages
-  logic                                               enable_early_r;
-  logic        [    CAL_GAIN_W-1:0]                   gain_early_r;
-  logic signed [HALF_PRODUCT_W-1:0]                   offset_low_r;
-  logic signed [HALF_PRODUCT_W-1:0]                   offset_high_r;
-  point_t      [     NUM_FLAGS-1:0]                   trip_early_r;
-  point_t      [     NUM_FLAGS-1:0]                   release_early_r;
-  logic                                               enable_r;
-  logic        [    CAL_GAIN_W-1:0]                   gain_r;
-  logic signed [HALF_PRODUCT_W-1:0]                   offset_low;
-  logic signed [HALF_PRODUCT_W-1:0]                   offset_high;
-  logic        [    MULTIPLE_W-1:0]                   gain_triple_r;
-  full_t                                              bias_nxt;
-  full_t                                              bias_r;
-  point_t      [     NUM_FLAGS-1:0]                   trip_nxt;
-  neg_point_t  [     NUM_FLAGS-1:0]                   trip_r;
-  point_t      [     NUM_FLAGS-1:0]                   release_nxt;
-  neg_point_t  [     NUM_FLAGS-1:0]                   release_r;
-  logic        [  CAL_THRESH_W-1:0]                   reference;
-  logic        [     NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
-  logic        [     NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
+  logic                                                       enable_early_r;
+  logic        [            CAL_GAIN_W-1:0]                   gain_early_r;
+  logic signed [        PART_PRODUCT_W-1:0]                   offset_part_r   [GAIN_PARTS];
+  point_t      [             NUM_FLAGS-1:0]                   trip_early_r;
+  point_t      [             NUM_FLAGS-1:0]                   release_early_r;
+  logic                                                       enable_r;
+  logic        [            CAL_GAIN_W-1:0]                   gain_r;
+  logic        [GAIN_PARTS*GAIN_PART_W-1:0]                   gain_wide;
+  logic signed [        PART_PRODUCT_W-1:0]                   offset_part     [GAIN_PARTS];
+  logic        [            MULTIPLE_W-1:0]                   gain_triple_r;
+  full_t                                                      bias_nxt;
+  full_t                                                      bias_r;
+  point_t      [             NUM_FLAGS-1:0]                   trip_nxt;
+  neg_point_t  [             NUM_FLAGS-1:0]                   trip_r;
+  point_t      [             NUM_FLAGS-1:0]                   release_nxt;
+  neg_point_t  [             NUM_FLAGS-1:0]                   release_r;
+  logic        [          CAL_THRESH_W-1:0]                   reference;
+  logic        [             NUM_FLAGS-1:0][CAL_THRESH_W-1:0] thresh;
+  logic        [             NUM_FLAGS-1:0][CAL_THRESH_W-1:0] hyst;
 
   // Input stage and fault counts
-  sense_code_t                                        code_r;
-  logic                                               valid_r;
-  sense_code_t                                        last_code_nxt;
-  sense_code_t                                        last_code_r;
-  count_t                                             miss_nxt;
-  count_t                                             miss_r;
-  count_t                                             same_nxt;
-  count_t                                             same_r;
-  count_t                                             good_nxt;
-  count_t                                             good_r;
-  count_t                                             miss_inc;
-  count_t                                             same_inc;
-  count_t                                             good_inc;
-  logic                                               code_same;
-  logic                                               miss_full;
-  logic                                               same_full;
-  logic                                               held_full;
-  logic                                               good_full;
-  count_t                                             good_target;
-  logic                                               fault_nxt;
-  logic                                               fault_r;
-  logic                                               miss_cond;
-  logic                                               stuck_cond;
-  logic                                               healthy_r;
+  sense_code_t                                                code_r;
+  logic                                                       valid_r;
+  sense_code_t                                                last_code_nxt;
+  sense_code_t                                                last_code_r;
+  count_t                                                     miss_nxt;
+  count_t                                                     miss_r;
+  count_t                                                     same_nxt;
+  count_t                                                     same_r;
+  count_t                                                     good_nxt;
+  count_t                                                     good_r;
+  count_t                                                     miss_inc;
+  count_t                                                     same_inc;
+  count_t                                                     good_inc;
+  logic                                                       code_same;
+  logic                                                       miss_full;
+  logic                                                       same_full;
+  logic                                                       held_full;
+  logic                                                       good_full;
+  count_t                                                     good_target;
+  logic                                                       fault_nxt;
+  logic                                                       fault_r;
+  logic                                                       miss_cond;
+  logic                                                       stuck_cond;
+  logic                                                       healthy_r;
 
   // Calibration stage
-  logic        [      2*DIGITS-1:0]                   code_digits;
-  full_t       [        DIGITS-1:0]                   rows;
-  full_t       [               5:0]                   partial;
-  full_t                                              cal_sum_nxt;
-  full_t                                              cal_carry_nxt;
-  full_t                                              cal_sum_r;
-  full_t                                              cal_carry_r;
-  logic                                               valid_full_r;
-  logic                                               healthy_full_r;
+  logic        [              2*DIGITS-1:0]                   code_digits;
+  full_t       [                DIGITS-1:0]                   rows;
+  full_t       [                       5:0]                   partial;
+  full_t                                                      cal_sum_nxt;
+  full_t                                                      cal_carry_nxt;
+  full_t                                                      cal_sum_r;
+  full_t                                                      cal_carry_r;
+  logic                                                       valid_full_r;
+  logic                                                       healthy_full_r;
 
   // Comparator and output stage
-  logic        [     NUM_FLAGS-1:0]                   below_trip;
-  logic        [     NUM_FLAGS-1:0]                   above_release;
-  full_t       [     NUM_FLAGS-1:0]                   trip_sum;
-  full_t       [     NUM_FLAGS-1:0]                   trip_carry;
-  full_t       [     NUM_FLAGS-1:0]                   release_sum;
-  full_t       [     NUM_FLAGS-1:0]                   release_carry;
-  full_t       [     NUM_FLAGS-1:0]                   trip_diff;
-  full_t       [     NUM_FLAGS-1:0]                   release_diff;
-  logic        [     NUM_FLAGS-1:0]                   flags_nxt;
-  logic        [     NUM_FLAGS-1:0]                   flags_r;
-  logic signed [     CAL_INT_W-1:0]                   cal_int;
-  cal_t                                               cal_nxt;
-  cal_t                                               cal_r;
-  logic                                               cal_valid_r;
+  logic        [             NUM_FLAGS-1:0]                   below_trip;
+  logic        [             NUM_FLAGS-1:0]                   above_release;
+  full_t       [             NUM_FLAGS-1:0]                   trip_sum;
+  full_t       [             NUM_FLAGS-1:0]                   trip_carry;
+  full_t       [             NUM_FLAGS-1:0]                   release_sum;
+  full_t       [             NUM_FLAGS-1:0]                   release_carry;
+  full_t       [             NUM_FLAGS-1:0]                   trip_diff;
+  full_t       [             NUM_FLAGS-1:0]                   release_diff;
+  logic        [             NUM_FLAGS-1:0]                   flags_nxt;
+  logic        [             NUM_FLAGS-1:0]                   flags_r;
+  logic signed [             CAL_INT_W-1:0]                   cal_int;
+  cal_t                                                       cal_nxt;
+  cal_t                                                       cal_r;
+  logic                                                       cal_valid_r;
 
   // Prepare the reference, trip and release points
   assign reference = {i_nominal_vid[i_cfg.home], VID_TO_CAL_SHIFT'(0)};
@@ -123,17 +123,26 @@ module wk_sense_site
     end
   end
 
-  // Register the offset product, then fold it and the rounding half into one constant
-  assign offset_low = i_cfg.offset * $signed({1'b0, i_cfg.gain[GAIN_HALF_W-1:0]});
-  assign offset_high = i_cfg.offset * $signed({1'b0, i_cfg.gain[CAL_GAIN_W-1:GAIN_HALF_W]});
-  assign bias_nxt = ROUND_HALF - full_t'(offset_low_r) - (full_t'(offset_high_r) <<< GAIN_HALF_W);
+  // Register the offset products, then fold them and the rounding half into one constant
+  // The gain is split in three so that each product is short enough for the
+  // path from the register file
+  assign gain_wide = (GAIN_PARTS * GAIN_PART_W)'(i_cfg.gain);
+
+  always_comb begin
+    for (int part = 0; part < GAIN_PARTS; part++) begin
+      offset_part[part] = i_cfg.offset * $signed({1'b0, gain_wide[part*GAIN_PART_W+:GAIN_PART_W]});
+    end
+    bias_nxt = ROUND_HALF;
+    for (int part = 0; part < GAIN_PARTS; part++) begin
+      bias_nxt = bias_nxt - (full_t'(offset_part_r[part]) <<< (part * GAIN_PART_W));
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       enable_early_r <= 1'b0;
       gain_early_r <= '0;
-      offset_low_r <= '0;
-      offset_high_r <= '0;
+      offset_part_r <= '{default: '0};
       trip_early_r <= '0;
       release_early_r <= '0;
       enable_r <= 1'b0;
@@ -145,8 +154,7 @@ module wk_sense_site
     end else begin
       enable_early_r <= i_cfg.enable;
       gain_early_r <= i_cfg.gain;
-      offset_low_r <= offset_low;
-      offset_high_r <= offset_high;
+      offset_part_r <= offset_part;
       trip_early_r <= trip_nxt;
       release_early_r <= release_nxt;
       enable_r <= enable_early_r;
