@@ -153,7 +153,8 @@ void power_bring_up(Context& ctx, const PowerSetup& setup) {
     const uint32_t limit = static_cast<uint32_t>(limits[j]) & kBudgetField;
     ctx.write_ok(cap_limit_addr(j), limit | (limits[j] > 0 ? kCapEnable : 0));
     ctx.write_ok(cap_kp_addr(j), setup.kp);
-    ctx.write_ok(cap_ki_addr(j), coef.mantissa | (coef.shift << 16));
+    const uint32_t ki = static_cast<uint32_t>(std::lround(coef.mantissa * 25.0 / 32.0));
+    ctx.write_ok(cap_ki_addr(j), ki | ((coef.shift - 3) << 16));
   }
   ctx.write_ok(kCapEmergency, setup.emergency);
   program_alloc(ctx, setup.ceiling, 0, {}, {});

@@ -114,7 +114,7 @@ struct PowerSetup {
   int window_current = 0;
   uint32_t ceiling = 30000;
   uint32_t emergency = 5000;
-  uint32_t kp = 0x100;
+  uint32_t kp = 0x400;
   int level = 7;
   uint32_t weights = kPowerWeights;
   VfTable table = power_table();

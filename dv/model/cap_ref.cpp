@@ -13,9 +13,9 @@ constexpr int64_t kErrorMax = (1 << 24) - 1;
 constexpr int kFraction = 24;
 
 // Reset values of the region
-constexpr uint32_t kKpReset = 0x100;
-constexpr uint32_t kKiReset[kLimiters] = {41734, 34056, 41734};
-constexpr uint32_t kKiShiftReset[kLimiters] = {6, 16, 6};
+constexpr uint32_t kKpReset = 0x400;
+constexpr uint32_t kKiReset[kLimiters] = {32605, 26606, 32605};
+constexpr uint32_t kKiShiftReset[kLimiters] = {3, 13, 3};
 
 }  // namespace
 
