@@ -1517,10 +1517,13 @@ queue is not empty (as it was before the edge), the oldest copy writes its
 next word, starting with word 0, and a copy leaves the queue at the edge that
 writes its last word. A copy queued at edge ``T`` therefore writes its first
 word at ``T + 1`` at the earliest. A word takes the averages as they are in
-the cycle before the edge that writes it. Because a site's averages change
-only when results of a new block arrive, and all copies of one block finish
-within ``NUM_SITES * W`` edges (128 at 16 sites of 16 bins), the snapshot
-holds the averages of the block that set the flag.
+the cycle before the edge that writes it. A site's averages change only when
+the results of a new block arrive. When set pulses meet no other waiting
+events, the last copy they queue ends within ``NUM_SITES * W + 2`` edges of
+the edge that takes the pulses (130 at 16 sites of 16 bins), well inside the
+shortest block, so each snapshot then holds the averages of the block that set
+the flag. Other events ahead of them in the arbiter delay the copies by up to
+one edge each.
 
 A slot stays reserved after the entry that names it leaves the log. You
 release it by writing its number to ``SNAP_RELEASE``. The write is legal only
