@@ -160,6 +160,7 @@ struct ToneSensors {
   std::vector<int64_t> stuck_from = std::vector<int64_t>(kNumSites, -1);
   std::vector<int64_t> stuck_to = std::vector<int64_t>(kNumSites, -1);
   std::vector<uint16_t> held = std::vector<uint16_t>(kNumSites, 0);
+  std::vector<int> droop_codes = std::vector<int>(kNumSites, 0);
   uint64_t samples = 0;
 
   void attach(Context& ctx) {
@@ -174,6 +175,7 @@ struct ToneSensors {
             value += t.amplitude * std::sin(2.0 * M_PI * t.hz * static_cast<double>(samples) / kClockHz);
         }
         if (noise_codes > 0.0) value += noise_codes * gauss(ctx.rng);
+        value -= droop_codes[i];
         const uint16_t code = static_cast<uint16_t>(std::clamp(static_cast<int>(std::lround(value)), 0, 1023));
         if (!(dut_cycle >= stuck_from[i] && dut_cycle < stuck_to[i])) held[i] = code;
         s.sense_code[i] = held[i];

@@ -138,6 +138,7 @@ void Model::reset_state() {
   dvfs_fault_log_ = 0;
   sense_enter_ = 0;
   log_pop_now_ = false;
+  tight_seen_ = 0;
   spectrum_.reset();
   cap_.reset();
   binding_ = 0;
@@ -821,7 +822,9 @@ bool Model::snapshot_wait() const {
 void Model::step_loop(const PortSample& s) {
   (void)s;
   if (!loop_bound_) bind_loop();
-  if (has_damp_) damp_.edge(timestamp_, held_current_, tight_domains());
+  // The buckets take the flags and masks as damping sampled them at the edge before
+  if (has_damp_) damp_.edge(timestamp_, held_current_, tight_seen_);
+  tight_seen_ = tight_domains();
 
   // Detection on the results of this cycle; the log copies the averages before this edge
   std::vector<LogRef::Event> events;
@@ -1301,7 +1304,7 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
       break;
 
     case 0x5:
-      if (has_damp_ && damp_.mapped(offset)) return damp_.read(offset, tight_domains());
+      if (has_damp_ && damp_.mapped(offset)) return damp_.read(offset, tight_seen_);
       break;
 
     case 0xA:

@@ -327,6 +327,7 @@ class Model {
   uint32_t sense_enter_ = 0;
   std::vector<uint8_t> sense_enter_data_ = std::vector<uint8_t>(kNumSites);
   bool log_pop_now_ = false;
+  uint8_t tight_seen_ = 0;
 
   SpectrumRegs spectrum_;
   CapRef cap_;
