@@ -38,7 +38,10 @@ module wk_goertzel_mag
   localparam int VALUE_W = SCALED_W - 1;
 
   // Log conversion
-  localparam int POS_W = $clog2(VALUE_W);
+  localparam int NUM_BYTES = (VALUE_W + 7) / 8;
+  localparam int PAD_W = 8 * NUM_BYTES;
+  localparam int BYTE_POS_W = $clog2(NUM_BYTES);
+  localparam int COARSE_W = 8 + 16;
   localparam int TABLE_INDEX_W = 8;
   localparam int TABLE_REST_W = 8;
   localparam int TABLE_BASE_W = 16;
@@ -108,12 +111,12 @@ module wk_goertzel_mag
   exp_t                                        exp_r;
 
   // Log conversion
-  logic        [                    POS_W-1:0] position_nxt;
-  logic        [                    POS_W-1:0] position_r;
-  value_t                                      value_lead_r;
+  logic        [                    PAD_W-1:0] padded;
+  logic        [               BYTE_POS_W-1:0] byte_nxt;
+  logic        [                 COARSE_W-1:0] coarse_r;
+  logic        [                          2:0] bit_nxt;
   exp_t                                        exp_lead_r;
   logic                                        zero_lead_r;
-  value_t                                      normalized;
   logic        [                   FRAC_W-1:0] fraction_r;
   exp_t                                        exp_frac_r;
   logic                                        zero_frac_r;
@@ -259,27 +262,32 @@ module wk_goertzel_mag
     end
   end
 
-  // Find the leading one
+  // Shift the leading byte to the top
   always_comb begin
-    position_nxt = '0;
-    for (int bit_index = 0; bit_index < VALUE_W; bit_index++) begin
-      if (value_r[bit_index]) position_nxt = POS_W'(bit_index);
+    padded   = PAD_W'(value_r);
+    byte_nxt = '0;
+    for (int byte_index = 0; byte_index < NUM_BYTES; byte_index++) begin
+      if (padded[byte_index*8+:8] != '0) byte_nxt = BYTE_POS_W'(byte_index);
     end
   end
 
   always_ff @(posedge i_clk) begin
-    position_r   <= position_nxt;
-    value_lead_r <= value_r;
-    exp_lead_r   <= exp_r;
-    zero_lead_r  <= (value_r == '0);
+    coarse_r <= COARSE_W'((padded << (8 * (NUM_BYTES - 1 - 32'(byte_nxt)))) >> (PAD_W - COARSE_W));
+    exp_lead_r <= exp_r + exp_t'({byte_nxt, 3'b000});
+    zero_lead_r <= (value_r == '0);
   end
 
-  // Normalize the mantissa
-  assign normalized = value_lead_r << (POS_W'(VALUE_W - 1) - position_r);
+  // Shift the leading bit to the top and keep the fraction below it
+  always_comb begin
+    bit_nxt = '0;
+    for (int bit_index = 0; bit_index < 8; bit_index++) begin
+      if (coarse_r[COARSE_W-8+bit_index]) bit_nxt = 3'(bit_index);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
-    fraction_r  <= FRAC_W'(normalized >> (VALUE_W - 1 - FRAC_W));
-    exp_frac_r  <= exp_lead_r + exp_t'(position_r);
+    fraction_r  <= FRAC_W'((coarse_r << (3'd7 - bit_nxt)) >> (COARSE_W - 1 - FRAC_W));
+    exp_frac_r  <= exp_lead_r + exp_t'(bit_nxt);
     zero_frac_r <= zero_lead_r;
   end
 
