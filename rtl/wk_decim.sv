@@ -26,7 +26,7 @@ module wk_decim
   localparam int SEED_OUTPUTS = 20;
   localparam int HALF_W = DECIM_W - 1;
   localparam int SEED_W = $clog2(SEED_OUTPUTS + 1);
-  localparam int PUSH_DELAY = CIC_ORDER + 2;
+  localparam int PUSH_DELAY = CIC_ORDER + 3;
   localparam int TERM_DELAY = 5;
   localparam int OUT_DELAY = TERM_DELAY + 3;
   localparam logic [DECIM_W-1:0] RESET_RATIO = DECIM_W'(DECIM_MIN);
@@ -185,8 +185,8 @@ module wk_decim
         .i_rst_n      (i_rst_n),
         .i_clear      (i_restart),
         .i_sample     (i_sample[s]),
-        .i_comb_step  ({tick_r[CIC_ORDER-1:0], tick}),
-        .i_scale      (tick_r[CIC_ORDER]),
+        .i_comb_step  ({tick_r[CIC_ORDER:0], tick}),
+        .i_scale      (tick_r[CIC_ORDER+1]),
         .i_shift      (shift_r),
         .i_push       (push),
         .i_pair_load  (busy_r),

@@ -11,26 +11,26 @@ module wk_decim_lane
     parameter int CIC_ORDER = 4,
     parameter int DC_SHIFT = 8
 ) (
-    input  logic                                  i_clk,
-    input  logic                                  i_rst_n,
-    input  logic                                  i_clear,
-    input  cal_t                                  i_sample,
-    input  logic         [CIC_ORDER:0]            i_comb_step,
-    input  logic                                  i_scale,
-    input  logic         [SHIFT_W-1:0]            i_shift,
-    input  logic                                  i_push,
-    input  logic                                  i_pair_load,
-    input  logic         [        1:0]            i_pair_step,
-    input  logic                                  i_pair_offset,
-    input  logic         [  MULTS-1:0][TAP_W-1:0] i_coef,
-    input  logic                                  i_acc_step,
-    input  logic                                  i_acc_first,
-    input  logic                                  i_round,
-    input  logic                                  i_dc,
-    input  logic                                  i_warm,
-    input  logic                                  i_seed,
-    input  logic                                  i_out,
-    output spec_sample_t                          o_sample
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    input  logic                                    i_clear,
+    input  cal_t                                    i_sample,
+    input  logic         [CIC_ORDER+1:0]            i_comb_step,
+    input  logic                                    i_scale,
+    input  logic         [  SHIFT_W-1:0]            i_shift,
+    input  logic                                    i_push,
+    input  logic                                    i_pair_load,
+    input  logic         [          1:0]            i_pair_step,
+    input  logic                                    i_pair_offset,
+    input  logic         [    MULTS-1:0][TAP_W-1:0] i_coef,
+    input  logic                                    i_acc_step,
+    input  logic                                    i_acc_first,
+    input  logic                                    i_round,
+    input  logic                                    i_dc,
+    input  logic                                    i_warm,
+    input  logic                                    i_seed,
+    input  logic                                    i_out,
+    output spec_sample_t                            o_sample
 );
 
   localparam int CENTER = (TAPS - 1) / 2;
@@ -74,21 +74,28 @@ module wk_decim_lane
   logic         [     HALF_W-1:0]             tap_low_r;
 
   // Combs and scaling
-  cic_t         [  CIC_ORDER-1:0]             comb_in;
-  cic_t         [  CIC_ORDER-1:0]             comb_delay_r;
-  cic_t         [  CIC_ORDER-1:0]             comb_r;
+  logic         [     HALF_W-1:0]             tap_high_r;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] comb_low_in;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] comb_high_in;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] comb_low_delay_r;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] comb_high_delay_r;
+  logic         [  CIC_ORDER-1:0][  HALF_W:0] comb_low_diff;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] comb_low_r;
+  logic         [  CIC_ORDER-1:0][HALF_W-1:0] comb_high_r;
+  logic         [  CIC_ORDER-1:0]             borrow_r;
+  cic_t                                       comb_out;
   data_t                                      scaled;
   data_t                                      scaled_r;
 
   // Compensating filter
   data_t        [   LINE_LEN-1:0]             line_r;
-  logic signed  [      SUM_W-1:0]             sum_nxt       [MULTS];
-  logic signed  [      SUM_W-1:0]             sum_r         [MULTS];
-  logic signed  [ PART_LOW_W-1:0]             part_low_r    [MULTS];
-  logic signed  [PART_HIGH_W-1:0]             part_high_r   [MULTS];
-  logic signed  [  PRODUCT_W-1:0]             product       [MULTS];
-  logic signed  [     TERM_W-1:0]             term_r        [MULTS];
-  logic signed  [     PAIR_W-1:0]             pair_r        [    2];
+  logic signed  [      SUM_W-1:0]             sum_nxt           [MULTS];
+  logic signed  [      SUM_W-1:0]             sum_r             [MULTS];
+  logic signed  [ PART_LOW_W-1:0]             part_low_r        [MULTS];
+  logic signed  [PART_HIGH_W-1:0]             part_high_r       [MULTS];
+  logic signed  [  PRODUCT_W-1:0]             product           [MULTS];
+  logic signed  [     TERM_W-1:0]             term_r            [MULTS];
+  logic signed  [     PAIR_W-1:0]             pair_r            [    2];
   logic signed  [     QUAD_W-1:0]             quad_r;
   logic signed  [      ACC_W-1:0]             acc_r;
   logic signed  [      ACC_W-1:0]             rounded;
@@ -141,29 +148,47 @@ module wk_decim_lane
     end
   end
 
-  // Join the halves of the last integrator one cycle after the tick, then run
-  // each comb one cycle after the one before it
+  // Run each comb one cycle after the one before it, also in two halves, the
+  // upper half one cycle behind with the registered borrow
   always_comb begin
-    comb_in[0] = {integ_high_r[CIC_ORDER-1], tap_low_r};
+    comb_low_in[0]  = tap_low_r;
+    comb_high_in[0] = tap_high_r;
     for (int k = 1; k < CIC_ORDER; k++) begin
-      comb_in[k] = comb_r[k-1];
+      comb_low_in[k]  = comb_low_r[k-1];
+      comb_high_in[k] = comb_high_r[k-1];
+    end
+    for (int k = 0; k < CIC_ORDER; k++) begin
+      comb_low_diff[k] = (HALF_W + 1)'(comb_low_in[k]) - (HALF_W + 1)'(comb_low_delay_r[k]);
     end
   end
 
   // Scale by the coarse shift; the residual gain is in the coefficients
-  assign scaled = data_t'(comb_r[CIC_ORDER-1] >>> i_shift);
+  assign comb_out = {comb_high_r[CIC_ORDER-1], comb_low_r[CIC_ORDER-1]};
+  assign scaled   = data_t'(comb_out >>> i_shift);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
-      comb_delay_r <= '0;
-      comb_r <= '0;
+      tap_high_r <= '0;
+      comb_low_delay_r <= '0;
+      comb_high_delay_r <= '0;
+      comb_low_r <= '0;
+      comb_high_r <= '0;
+      borrow_r <= '0;
       scaled_r <= '0;
       line_r <= '0;
     end else begin
+      if (i_comb_step[1]) begin
+        tap_high_r <= integ_high_r[CIC_ORDER-1];
+      end
       for (int k = 0; k < CIC_ORDER; k++) begin
         if (i_comb_step[k+1]) begin
-          comb_delay_r[k] <= comb_in[k];
-          comb_r[k] <= comb_in[k] - comb_delay_r[k];
+          comb_low_delay_r[k] <= comb_low_in[k];
+          comb_low_r[k] <= comb_low_diff[k][HALF_W-1:0];
+          borrow_r[k] <= comb_low_diff[k][HALF_W];
+        end
+        if (i_comb_step[k+2]) begin
+          comb_high_delay_r[k] <= comb_high_in[k];
+          comb_high_r[k] <= comb_high_in[k] - comb_high_delay_r[k] - HALF_W'(borrow_r[k]);
         end
       end
       if (i_scale) begin
