@@ -377,12 +377,12 @@ that compensates the droop of both and decimates by two. The FIR takes its
 coefficient set and shift from a generated table, one set per ``R``, with the
 residual gain of the shift folded in. A first-order DC blocker
 ``(1 - z**-1) / (1 - (1 - 2**-8) * z**-1)`` follows at the output rate. A
-steady tone in the passband reaches ``x`` delayed by ``7.5 * R + 22.5`` cycles,
+steady tone in the passband reaches ``x`` delayed by ``7.5 * R + 23.5`` cycles,
 plus the small phase lead of the DC blocker.
 
 The ratio is taken, and the decimator cleared, in the cycle in which
 ``wk_decim`` sees a restart (cycle ``r``). Decimated samples then appear in
-cycles ``r + 19 + k * R`` for ``k = 1, 2, ...``. Reset acts as a restart with
+cycles ``r + 20 + k * R`` for ``k = 1, 2, ...``. Reset acts as a restart with
 ``R = 4`` in the cycle before cycle 0. The first 20 samples after a restart
 are 0 while the filters fill. After reset the DC blocker's level follows the
 FIR output during those samples, and after a restart it keeps the level it
