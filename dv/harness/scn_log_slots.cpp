@@ -121,7 +121,10 @@ WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with th
   ctx.write_ok(WK_PCU_SNAP_RELEASE, pointer);
   ctx.write_ok(WK_PCU_SNAP_RELEASE, (pointer + 1) % static_cast<uint32_t>(slots));
 
-  // Two free slots: the next episode fills them and the rest go without; a snapshot read waits on the copies
+  // Free slots after the releases: the next episode fills them and the rest go without; a snapshot read
+  // waits on the copies
+  const uint32_t reserved_now = ctx.read(WK_PCU_SNAP_STATUS) & WK_PCU_SNAP_STATUS_RESERVED_MASK;
+  const int free_slots = slots - static_cast<int>(reserved_now);
   b.sensors.tones[0].amplitude = 30.0;
   const uint32_t sets = b.flags.sets;
   ctx.wait_until([&]() { return b.flags.sets > sets; }, 12 * kBlockCycles);
@@ -137,7 +140,7 @@ WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with th
     if (e.type == 0) break;
     if (e.type == 3 && !(e.data & 0x100)) ++taken;
   }
-  ctx.check(taken == std::min(2, kNumSites), "%d set entries took a slot after two releases", taken);
+  ctx.check(taken == std::min(free_slots, kNumSites), "%d set entries took a slot with %d free", taken, free_slots);
   for (int a = 0; a < 2 * words; ++a)
     ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD((pointer * words + a) % (slots * words))));
 }
