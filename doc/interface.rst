@@ -728,10 +728,12 @@ Bucket update
 
 Let ``i`` be the current estimate of a core formed at edge ``n``. Its buckets
 are updated with it at edge ``n + 2``, using the set, the enable and the
-tight state as they are in the cycle before edge ``n + 1``. A register write
-that completes at edge ``w`` therefore applies to the estimates formed at
-edge ``w`` and later, and so does a site flag or mask change seen at edge
-``w``.
+tight state as they are in the cycle before edge ``n + 1``. A damping register
+write that completes at edge ``w`` therefore applies to the estimates formed
+at edge ``w`` and later. The tight state is registered from the site flags
+and masks, so a site flag that changes at edge ``w``, or a ``SITE_MASK`` write
+that completes at edge ``w``, applies to the estimates formed at edge
+``w + 1`` and later. ``DAMP_TIGHT`` reads that registered state.
 
 Each bucket holds a 20-bit credit ``c``, 0 after reset. At every update of a
 bucket with rate ``rho`` and depth ``beta``, computed exactly:
