@@ -19,13 +19,15 @@ WK_SCENARIO(cap_below_min, "short limit and emergency level lowered below the su
   ctx.wait_strobe();
   ctx.step(8000);
 
-  // Lower the short limit to half the minimums
-  const uint32_t limit = total / 2;
+  // Lower the short limit far below the minimums, with a high proportional gain so that the budget
+  // falls within a few periods of the window's rise
+  const uint32_t limit = total / 12;
   ctx.info("short limit lowered to %u units, minimums sum to %u", limit, total);
   ctx.write_ok(cap_limit_addr(0), limit | kCapEnable);
+  ctx.write_ok(cap_kp_addr(0), 0x4000);
   commit_loop(ctx);
   int scaled = 0;
-  for (int period = 0; period < 8; ++period) {
+  for (int period = 0; period < 10; ++period) {
     ctx.wait_strobe();
     ctx.step(1100);
     const uint32_t budget = ctx.read(WK_PCU_BUDGET) & kBudgetField;
