@@ -41,7 +41,7 @@ double spectrum_ref_word(const double* cal, size_t count, int ratio, int block_l
 // Cycles from an input to the decimated sample of a steady passband tone, as specified. Take the
 // reference over the N x R inputs that end this many cycles before the block's last sample where
 // several lines share a window width, so that their relative phases are the ones the bins saw.
-inline int spectrum_decimator_delay(int ratio) { return static_cast<int>((15 * ratio + 45 + 1) / 2); }
+inline int spectrum_decimator_delay(int ratio) { return static_cast<int>((15 * ratio + 47 + 1) / 2); }
 
 // Wideband word expected from the input: 256 log2(E / N) with E the block's energy of x,
 // taking x as 32 times the input less its mean

@@ -5,7 +5,7 @@ namespace wk {
 
 namespace {
 
-constexpr int kDecimStartDelay = 19;
+constexpr int kDecimStartDelay = 20;
 
 }  // namespace
 

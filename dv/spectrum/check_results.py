@@ -23,7 +23,7 @@ FAULT_MARGIN = 1024
 
 def decimator_delay(ratio):
     # Cycles from an input to the decimated sample of a steady passband tone, as specified
-    return int(math.floor(7.5 * ratio + 22.5 + 0.5))
+    return int(math.floor(7.5 * ratio + 23.5 + 0.5))
 SETTLED_SAMPLES = 1024
 
 
