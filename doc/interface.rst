@@ -1020,8 +1020,9 @@ its flag at 0.
 
 The trip ``o_trip`` is set after edge ``n`` when any hot flag is set after
 edge ``n`` or the synchronized trip pin is high in the cycle before edge
-``n``, so it follows ``THERMAL.TRIP`` one cycle later. The pin always counts,
-whatever ``THERM_CTRL`` holds. A thermal event (``o_therm_event``) is high in
+``n``. ``THERM_STATUS`` therefore shows a trip from the pin in the same cycle
+as ``THERMAL.TRIP``, the third cycle after the pin changes. The pin always
+counts, whatever ``THERM_CTRL`` holds. A thermal event (``o_therm_event``) is high in
 the cycle that follows any edge at which the trip or a hot flag changes, so a
 hot flag that changes alone also raises one. The event sets the ``THERMAL``
 interrupt status at the edge that ends it, and is logged as an
