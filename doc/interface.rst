@@ -431,7 +431,7 @@ of about ``256 * log2(A**2 / 2)``.
 
 The accuracy target is set against an FFT of the input codes rather than of
 ``x``. The input cycles of a block are the ``N * R`` cycles that end
-``round(7.5 * R + 20.5)`` cycles (the decimator's delay) before the cycle of
+``round(7.5 * R + 23.5)`` cycles (the decimator's delay) before the cycle of
 the block's last sample. For a block whose input over those cycles, in
 calibrated units and with its mean removed, is ``c[m]``, the reference power is
 
