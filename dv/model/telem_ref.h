@@ -22,7 +22,7 @@ double window_periods(int setting);
 // Inputs of one rising edge besides the port sample
 struct TelemEdge {
   uint64_t cycle = 0;        // timestamp of the cycle this edge ends
-  bool sync_pin = false;     // THERMAL.TRIP in that cycle
+  bool sync_pin = false;     // synchronizer output in that cycle
   std::array<uint16_t, kNumDomains> scale{};  // ENERGY_SCALE at each domain's target, in that cycle
 };
 

@@ -794,7 +794,8 @@ void Model::step_power(const PortSample& s) {
 
   TelemEdge in;
   in.cycle = timestamp_;
-  in.sync_pin = thermal_[2];
+  // The trip takes the synchronizer output, which THERMAL shows one edge later
+  in.sync_pin = thermal_[1];
   for (int d = 0; d < kNumDomains; ++d) in.scale[d] = vf_active_[result_.target[d] & 7].energy_scale;
   telem_.edge(s, in);
 }
