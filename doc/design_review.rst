@@ -8,7 +8,8 @@ every one of them, and the last column names the test or run that covers the
 case in this repository.
 
 A second set of cases came from a later reading of the plan and the
-requirements. They are listed after the first table with the same columns.
+requirements. They are listed after the first table with the same columns,
+and a third table holds a case found while the design was built.
 
 Findings on the plan
 --------------------
@@ -48,16 +49,19 @@ Findings on the plan
        coefficient and block length.
      - high
      - Block-end snapshots carry their own settings and a tag.
-     - Not built in this release. The rule is in the plan, and the test
-       (bin reprogrammed mid-block, block length changed from 4,096 to 64,
-       sweep with dwell 1) is in the test plan.
+     - ``tb_spectrum.1`` to ``.8`` apply new words, block lengths and ratios
+       in mid-block, including 4,096 to 64 with every word changed, and check
+       the last old and first new block of every bin against the NumPy
+       reference. ``spectrum_reprogram`` does the same at the top level (both
+       blocks within 0.071 dB).
    * - DR-4
      - Snapshot slots were reused while unread log entries still named them.
      - medium
      - Slots are taken in FIFO order and freed only on release, with a
        no-snapshot flag and a counter when none is free.
-     - Not built in this release. The test that fills every slot is in the
-       test plan.
+     - ``log_slots`` (default, bins16 and bins2) takes every slot with the log
+       unread, drops events with the log full, checks the no-snapshot flag and
+       counter, and checks every snapshot word against the model.
    * - DR-5
      - At ``NUM_CORES = 4`` the empty domains ramped to the top level with no
        budget.
@@ -89,20 +93,30 @@ Findings on the plan
        constant. Rounding and saturation for the spectrum path happen a cycle
        later.
      - The five-cycle bound is checked on every crossing by the reference
-       model in every droop scenario, measured by ``droop_bound`` and proved by
-       the ``droop`` formal job. ``make synth`` still shows stage 2 at
-       -214.9 ps in the synthesis tool's timer (+260.6 ps in OpenSTA), which is
-       a known issue.
+       model in every droop scenario, measured by ``droop_bound`` and
+       ``damp_droop``, and proved by the ``droop`` formal job. Stage 2 first
+       missed 2.5 ns by 214.9 ps in the synthesis tool's timer. It now keeps
+       the calibrated sum in carry-save form and resolves it in the comparator
+       stage, and ``make synth`` gives it positive slack in both timers (see
+       the README).
    * - DR-9
      - The token-bucket loop chained add, compare, subtract and sign test.
      - high
      - Precomputed differences, one add and two muxes in the loop.
-     - Not built in this release.
+     - ``damp_peak`` drives buckets at their peak rate and checks every credit
+       of the model against its depth at every edge, with the throttle equal
+       to the model's. An assertion in the bucket checks the design's own
+       credit. The loop has +603.0 ps in the synthesis tool's timer and
+       +890.1 ps in OpenSTA at the slow corner (``make synth``).
    * - DR-10
      - A fixed compensator left at least 0.25 dB at 0.375 of the output rate.
      - high
      - End-to-end reference on the input codes, FIR coefficients per ratio.
-     - Not built in this release. The accuracy test is in the test plan.
+     - ``tb_spectrum.1`` to ``.8`` (every block length and every even ratio,
+       tones at 0.375 and 0.40 of the output rate and between two bins) and
+       ``tb_spectrum.12`` (full scale) in ``make test``, and the full cross of
+       every length and ratio in ``make measure``. Worst bin error 0.206 dB.
+       Off-grid tones with the window off at N = 64 and 128 are a known issue.
 
 Later cases
 -----------
@@ -149,8 +163,11 @@ Later cases
      - high
      - The CIC decimates by R/2 and the FIR runs at twice the output rate,
        rejecting everything above 0.6 of the output rate. Ratios are even.
-     - Not built in this release. The rule is in the specification and the
-       test is in the test plan.
+     - ``tb_spectrum.11`` (folding tones at R = 4 to 64, every bin at least
+       40 dB under an equal passband tone, and equal tones at 0.375 and 0.625
+       of the output rate) and ``spectrum_fold`` at the top level. No test
+       drives a folding tone with detection enabled, so the "no flag" half
+       rests on the bins staying 40 dB down.
    * - R2-5
      - Rounding inside the water-fill search let a core exceed its fluid share
        (99 granted against 76.3).
@@ -163,5 +180,29 @@ Later cases
        it.
      - medium
      - A slot stays reserved until software releases it.
-     - Not built in this release. The rule is in the specification and the
-       test is in the test plan.
+     - ``log_slots`` pops entries without releasing their slots while new
+       resonance events arrive, and checks that they take only free slots or
+       none.
+
+Cases found during design
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - D-1
+     - At R = 4, with the CIC alone ahead of the FIR, a 160 MHz tone folds
+       onto 0.40 of the output rate only 39.07 dB under a passband tone,
+       because the FIR must lift that edge by 1.74 dB to flatten the passband.
+     - high
+     - A two-tap filter (1 + z^-1) at 400 MHz ahead of the CIC puts 9.8 dB
+       more on that fold. The FIR compensates its droop as well.
+     - The coefficient generator checks every ratio from the quantized
+       coefficients (worst rejection 44.33 dB at R = 6, worst passband error
+       0.0744 dB), and ``tb_spectrum.11`` checks folding tones in simulation.
