@@ -38,6 +38,19 @@ Checks in every run
      - harness and assertions
    * - Every threshold crossing throttled within five cycles
      - reference model, ``droop_bound``, and an assertion in the sense lane
+   * - Damping pulses in ``o_core_throttle``, and every bucket within its
+       depth
+     - reference model, and an assertion in the bucket
+   * - The budget of every pass from the capping model, and telemetry and
+       capping registers
+     - reference model
+   * - Detection flags and averages, taken from the design's own bin results
+       because power words cannot be predicted bit-exactly
+     - reference model
+   * - Spectrum settings, status, tags and block count (not the power words)
+     - reference model
+   * - No accumulator of the decimator or the Goertzel bank overflows
+     - assertions
 
 Top-level scenarios
 -------------------
@@ -104,39 +117,85 @@ back-pressure, delays, errors, missing answers, late answers and stray
 responses, and checks each command, each fault, the status, the stray count
 and the nominal VID against a checker written from the specification.
 
-Planned tests of later units
-----------------------------
+Spectrum path
+-------------
 
-These tests belong to units that are not built yet. They are listed here so
-that the rules settled for those units are tested when the units land.
+``dv/tb/spectrum`` drives ``wk_decim`` and ``wk_goertzel`` together, at 16
+sites of 16 bins and at smaller sizes, from inputs that ``dv/spectrum``
+generates, and compares every bin and wideband result with a NumPy transform
+of the same codes. It also checks the strobes, the block and apply timing, the
+tags, the result order and the invalid blocks. The top-level spectrum
+scenarios program the same path through the registers.
 
 .. list-table::
    :header-rows: 1
 
    * - Test
-     - What it must show
-   * - Spectrum accuracy
-     - Bin power within 0.25 dB of a NumPy FFT of the same codes, for every
-       block length and decimation ratio, tones across the passband including
-       0.375 and 0.40 of the output rate, and a tone exactly between two bins
-   * - Folded tone
-     - A tone above the output band (62.5 MHz at R = 4) raises no bin and no
-       flag
-   * - Settings change mid-block
-     - A bin reprogrammed mid-block and a block length changed from 4,096 to
-       64, checking the last old block and the first new one
-   * - Sweep with dwell 1
-     - Every sweep point against the reference
-   * - Snapshot slots
-     - Every slot filled with the log unread, the no-snapshot flag and
-       counter, and no slot reused before software releases it
-   * - Stuck sensor while flagged
-     - Resonance flags frozen while a site is in fault
-   * - Damping at resonance
-     - Ripple at a Q 6 resonance lowered by 6 dB with at most 15% less
-       delivered activity, and no bucket above its depth
-   * - Capping step
-     - The short-window average within 3% of its limit within ten windows
+     - What it exercises
+   * - ``tb_spectrum.1`` to ``.8``
+     - The accuracy grid: every block length at the ratios of its steps and
+       every even ratio with short blocks, tones at 0.375 and 0.40 of the
+       output rate and between two bins, window on and off, and applies in
+       mid-block
+   * - ``tb_spectrum.11``, ``spectrum_fold``
+     - Tones above the output band at every ratio, and equal tones at
+       37.5 MHz and 62.5 MHz at R = 4
+   * - ``tb_spectrum.12``
+     - Full-scale tones over 4,096 samples with the accumulator assertions on
+   * - ``tb_spectrum.13``
+     - Tones off the bin grid with the window off (a known issue)
+   * - ``spectrum_tones``, ``spectrum_commit``, ``spectrum_reprogram``,
+       ``spectrum_apply_edges``
+     - Accuracy at every build, refused writes while a commit is pending,
+       4,096 to 64 in mid-block, and commits placed around ``L_APPLY``
+   * - ``tb_spectrum.21`` to ``.24`` (``make measure``)
+     - Every block length at every even ratio
+
+Detection, damping and the event log
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it exercises
+   * - ``resonance``
+     - The package PDN at a Q 6 resonance in closed loop with cores whose
+       vector loop sits on it, damping off and then on, ripple and delivered
+       activity
+   * - ``resdet_noise``, ``resdet_stuck``
+     - No flag on noise at every build, detection latency on a tone, and a
+       stuck sensor while a site is flagged
+   * - ``sweep_dwell``
+     - Sweeps with dwell 1 and 3, every point against the spectrum reference
+   * - ``damp_peak``, ``damp_droop``, ``damp_conflict``, ``damp_reset``
+     - Buckets at their peak rate with every credit checked against its
+       depth, a droop during damping, a flagged site and a drooping site on
+       overlapping domains, and reset with pulses running
+   * - ``log_sources``, ``log_slots``
+     - Simultaneous events from many sources, a full log, every snapshot slot
+       taken with the log unread, popped slots kept until release, and a read
+       that waits on copy writes
+
+Telemetry and capping
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it exercises
+   * - ``telem_basic``, ``telem_energy_carry``
+     - Estimates and temperature flags, and the package energy read across
+       its carry
+   * - ``cap_random``, ``cap_current``, ``cap_below_min``
+     - Random limits with each input binding in turn, the current limit
+       binding alone, and a limit below the sum of minimums
+   * - ``cap_thermal_ramp``, ``cap_reset``
+     - A thermal trip during a DVFS ramp, and reset during a period close
+   * - ``cap-step`` (``make measure``)
+     - The short-window average after a load step, at several limits, steps
+       and windows down to 1 ms
 
 Cover points
 ------------
@@ -146,17 +205,15 @@ are every site level and domain level, escalation to level 3 from level 1 and
 from level 2, a release from every level, each fault cause, each decision rule
 of the sequencers, a retarget while each kind of command is in flight, a
 scaled pass, a pass with every core boosting, and each ``PSLVERR`` case.
-Coverage is not yet collected by a make target.
+Line, branch and cover-point coverage is not yet collected by a make target.
 
 Deliberate test bugs
 --------------------
 
 ``dv/mutants/mutants.tsv`` holds one-line faults drawn with ``shuf`` by
 ``dv/mutants/draw`` and applied to copies of the tree by ``make mutants``.
-The requirement is 30 across the units, half in control logic. Each built unit
-received its share of the 30 in proportion to its lines of logic, with each
-unit not yet built counted at the average size of the built ones (about 5,500
-lines in all). That gave the sense unit 2, droop 1, allocation 4, DVFS 3 and
-registers 4. The other 16 rows are drawn as the later units land. A surviving
-fault is proved equivalent with ``dv/mutants/prove`` where the equivalence
-checker can match the design, and waived with a reason otherwise.
+The requirement is 30 across the units, half in control logic. Each unit's
+share follows its lines of logic, less what the units of the first release
+had already drawn. A surviving fault is proved equivalent with
+``dv/mutants/prove`` where the equivalence checker can match the design, and
+waived with a reason otherwise.
