@@ -25,6 +25,14 @@ module wk_cordic
   localparam int DATA_W = VECTOR_FRAC + 2;
   localparam int OUT_SHIFT = VECTOR_FRAC - 1 - COEF_FRAC;
 
+  localparam int LOW_W = DATA_W / 2;
+  localparam int HIGH_W = DATA_W - LOW_W;
+  localparam int TURN_COPIES = 4;
+  localparam int TURN_X_LOW = 0;
+  localparam int TURN_X_HIGH = 1;
+  localparam int TURN_Y_LOW = 2;
+  localparam int TURN_Y_HIGH = 3;
+
   typedef logic signed [DATA_W-1:0] data_t;
 
   // Gain-compensated start vector, 0.60725293500888 at 32 fraction bits
@@ -64,25 +72,26 @@ module wk_cordic
   };
 
   // Valid and tag delay
-  logic  [CORDIC_LATENCY-1:0]           valid_r;
-  logic  [CORDIC_LATENCY-1:0][ID_W-1:0] id_r;
+  logic  [CORDIC_LATENCY-1:0]                  valid_r;
+  logic  [CORDIC_LATENCY-1:0][       ID_W-1:0] id_r;
 
   // Octant fold
-  logic  [     RESIDUE_W : 0]           residue;
-  logic                                 use_sine_nxt;
-  logic                                 negate_nxt;
+  logic  [     RESIDUE_W : 0]                  residue;
+  logic                                        use_sine_nxt;
+  logic                                        negate_nxt;
 
   // Rotation stages, entry 0 after the fold
-  data_t [      ITERATIONS:0]           x_r;
-  data_t [      ITERATIONS:0]           y_r;
-  data_t [    ITERATIONS-1:0]           z_r;
-  logic  [      ITERATIONS:0]           use_sine_r;
-  logic  [      ITERATIONS:0]           negate_r;
+  data_t [      ITERATIONS:0]                  x_r;
+  data_t [      ITERATIONS:0]                  y_r;
+  data_t [    ITERATIONS-2:0]                  z_r;
+  logic  [    ITERATIONS-1:0][TURN_COPIES-1:0] turn_r;
+  logic  [      ITERATIONS:0]                  use_sine_r;
+  logic  [      ITERATIONS:0]                  negate_r;
 
   // Output stage
-  data_t                                picked;
-  data_t                                rounded;
-  coef_t                                coef_r;
+  data_t                                       picked;
+  data_t                                       rounded;
+  coef_t                                       coef_r;
 
   // Delay valid and tag
   always_ff @(posedge i_clk) begin
@@ -115,36 +124,49 @@ module wk_cordic
     x_r[0]        <= X_START;
     y_r[0]        <= '0;
     z_r[0]        <= DATA_W'(residue) <<< ANGLE_GUARD;
+    turn_r[0]     <= '1;
     use_sine_r[0] <= use_sine_nxt;
     negate_r[0]   <= negate_nxt;
   end
 
-  // Rotate one step per stage
+  // Rotate one step per stage. The direction comes from four copies of the
+  // angle's sign, one per half of each adder, to split its fan-out.
   for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
     data_t x_shift;
     data_t y_shift;
+    data_t x_operand;
+    data_t y_operand;
     assign x_shift = x_r[stage] >>> stage;
     assign y_shift = y_r[stage] >>> stage;
+    assign x_operand = {
+      y_shift[DATA_W-1:LOW_W] ^ {HIGH_W{turn_r[stage][TURN_X_HIGH]}},
+      y_shift[LOW_W-1:0] ^ {LOW_W{turn_r[stage][TURN_X_LOW]}}
+    };
+    assign y_operand = {
+      x_shift[DATA_W-1:LOW_W] ^ {HIGH_W{!turn_r[stage][TURN_Y_HIGH]}},
+      x_shift[LOW_W-1:0] ^ {LOW_W{!turn_r[stage][TURN_Y_LOW]}}
+    };
 
     always_ff @(posedge i_clk) begin
-      if (z_r[stage] >= 0) begin
-        x_r[stage+1] <= x_r[stage] - y_shift;
-        y_r[stage+1] <= y_r[stage] + x_shift;
-      end else begin
-        x_r[stage+1] <= x_r[stage] + y_shift;
-        y_r[stage+1] <= y_r[stage] - x_shift;
-      end
+      x_r[stage+1] <= x_r[stage] + x_operand + DATA_W'(turn_r[stage][TURN_X_LOW]);
+      y_r[stage+1] <= y_r[stage] + y_operand + DATA_W'(!turn_r[stage][TURN_Y_LOW]);
       use_sine_r[stage+1] <= use_sine_r[stage];
-      negate_r[stage+1]   <= negate_r[stage];
+      negate_r[stage+1] <= negate_r[stage];
     end
 
-    // The angle left after the last step is not needed
+    // Step the angle and take the next stage's direction from it
     if (stage < ITERATIONS - 1) begin : g_angle
+      data_t z_next;
+      assign z_next = (z_r[stage] >= 0) ? z_r[stage] - ARC[stage] : z_r[stage] + ARC[stage];
+
       always_ff @(posedge i_clk) begin
-        if (z_r[stage] >= 0) begin
-          z_r[stage+1] <= z_r[stage] - ARC[stage];
-        end else begin
-          z_r[stage+1] <= z_r[stage] + ARC[stage];
+        turn_r[stage+1] <= {TURN_COPIES{z_next >= 0}};
+      end
+
+      // The angle after the last direction is not needed
+      if (stage < ITERATIONS - 2) begin : g_keep
+        always_ff @(posedge i_clk) begin
+          z_r[stage+1] <= z_next;
         end
       end
     end
