@@ -1,4 +1,4 @@
-# Coefficient CORDIC testbench
+# Coefficient CORDIC testbench, built without VPI, which it does not use and which slows it down
 
 TB_SOURCES_cordic = $(wildcard dv/tb/cordic/*.cpp)
 TB_BINS += $(BUILD)/tb_cordic/tb_cordic
@@ -8,7 +8,7 @@ $(BUILD)/tb_cordic/tb_cordic: $(RTL_SOURCES) $(wildcard dv/tb/cordic/* dv/tb/com
 	@rm -f $@
 	@echo "build: tb_cordic"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_cordic $(WAIVERS) -F rtl/wk_pcu.f \
+	$(SIM_VERILATE) $(filter-out --vpi,$(SIM_FLAGS)) --top-module wk_cordic $(WAIVERS) -F rtl/wk_pcu.f \
 	  -CFLAGS "$(CXX_FLAGS)" \
 	  -Mdir $(@D) -o tb_cordic $(addprefix $(ROOT)/,$(TB_SOURCES_cordic)) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: tb_cordic FAILED (log in $(@D)/build.log)"; exit 1; }; \
