@@ -1,7 +1,13 @@
 # Tool commands
 
-# Simulator for the test builds (Verilator's options)
+# Simulator for the unit testbenches (Verilator's options)
 SIM_VERILATE ?= poppy verilate --cache $(SIM_CACHE)
+
+# Simulator for the top-level harness builds. poppy verilate ran the whole
+# design 8 to 13 times slower than Verilator (droop_hysteresis on the default
+# build: 5.96 s without VPI and 9.19 s with it, against 0.69 s), which puts
+# make test far past CI's ten minutes, so these builds use Verilator itself.
+SIM_VERILATE_TOP ?= verilator
 
 # Structural check of the design
 ELAB_CHECK ?= gatesyn lint --rules chip --no-latches
