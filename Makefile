@@ -76,7 +76,7 @@ $(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
 	@rm -f $@
 	@echo "build: sim_$*"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
+	$(SIM_VERILATE_TOP) $(SIM_FLAGS) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
 	  -CFLAGS "$(CXX_FLAGS) $(call harness_defines,$*)" \
 	  -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: sim_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
