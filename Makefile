@@ -44,8 +44,12 @@ HARNESS_SOURCES := $(wildcard dv/harness/*.cpp dv/model/*.cpp)
 HARNESS_DEPS := $(wildcard dv/harness/* dv/model/* dv/tb/common/* sw/*.h)
 WAIVERS := rtl/wk_pcu.vlt
 
-# Options shared by every simulation build
+# Options shared by every simulation build. SIM_OPT, when set, replaces the
+# optimization of the top-level model; the mutant runs set -O0, which builds
+# the whole design in a quarter of the time and runs it at less than half speed.
+SIM_OPT ?=
 SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --vpi --assert --x-assign unique --x-initial unique -Wno-fatal
+SIM_FLAGS_TOP := $(SIM_FLAGS) $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,$(if $(SIM_OPT),-MAKEFLAGS $(opt)=$(SIM_OPT)))
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
 
 .PHONY: all lint test elab formal synth mutants measure sims tbs clean tool-list
@@ -76,7 +80,7 @@ $(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
 	@rm -f $@
 	@echo "build: sim_$*"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE_TOP) $(SIM_FLAGS) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
+	$(SIM_VERILATE_TOP) $(SIM_FLAGS_TOP) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
 	  -CFLAGS "$(CXX_FLAGS) $(call harness_defines,$*)" \
 	  -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: sim_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
