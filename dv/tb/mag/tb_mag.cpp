@@ -309,6 +309,15 @@ int main(int argc, char** argv) {
     printf("FAIL\n");
     return 1;
   }
+
+  // Check the rounding: the word is round(256 log2(...)), so a 1-LSB miss may
+  // only come from a value near a rounding tie, a small share of the words
+  const double off_share = static_cast<double>(off_by_one) / static_cast<double>(checked + wide_checked);
+  printf("tb_mag: %.2f%% of words off by 1 LSB (limit 2%%)\n", 100.0 * off_share);
+  if (off_share > 0.02) {
+    printf("FAIL: more words off by 1 LSB than rounding near ties explains\n");
+    return 1;
+  }
   printf("PASS\n");
   return 0;
 }
