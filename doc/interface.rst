@@ -340,8 +340,7 @@ Throttle and stretch
 ~~~~~~~~~~~~~~~~~~~~
 
 ``o_core_throttle`` of core ``c`` is the larger of its domain's level and the
-core's damping pulse (level 1). Damping is not built, so the pulse is always
-0. ``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
+core's damping pulse (level 1), which `Damping`_ defines. ``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
 are registered and change together.
 
 Spectrum path
@@ -2299,11 +2298,11 @@ Event log region, 0xA000
      - [31:0] word ``a`` of the snapshot memory, for ``a < SLOTS * W``. Not
        cleared by reset.
 
-Parts not yet built
--------------------
+Outside this release
+--------------------
 
 Every unit named in this document is built and wired at the top level. The
-requirements' later work (per-core LDO control, phase-aligned clock
+later work (per-core LDO control, phase-aligned clock
 stretching, budget sharing between sockets, guardband tracking and learned
 voltage-frequency curves) is not part of this release.
 
