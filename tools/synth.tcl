@@ -49,7 +49,6 @@ report_design_area
 puts "summary: worst setup slack [format %.1f [worst_slack -max]] ps"
 report_checks -path_count 3
 
-
 # One line per timed endpoint, for the worst slack of each unit
 puts "endpoints:"
 report_checks -path_count 1000000 -format end
