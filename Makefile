@@ -114,8 +114,8 @@ $(BUILD)/tb_dvfs_%/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs
 $(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
 	$(call tb_build,dvfs,32,tb_dvfs)
 
-# Testbenches that bring their own build rules
-include $(wildcard dv/tb/*/tb.mk)
+# Testbenches and flows that bring their own rules
+include $(wildcard dv/tb/*/tb.mk dv/*/*.mk syn/*.mk)
 
 # Run the test list; the runner builds what the list needs
 test:
@@ -144,23 +144,6 @@ $(BUILD)/elab/elab.ok: $(BUILD)/elab/design.f
 	  > $(@D)/elab.log 2>&1 || { cat $(@D)/elab.log; echo "elab: FAILED"; exit 1; }
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 	@touch $@
-
-# Proofs, every job under dv/formal; a job with tasks must pass every task, and
-# a job still running after FORMAL_TIMEOUT seconds fails
-FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
-FORMAL_TIMEOUT ?= 1800
-formal:
-	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found under dv/formal"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@fail=0; for job in $(FORMAL_JOBS); do \
-	  unit=$$(basename $$(dirname $$job)); name=$$(basename $$job .sby); \
-	  out=$(BUILD)/formal/$$unit/$$name; mkdir -p $$(dirname $$out); \
-	  echo "formal: $$unit/$$name"; \
-	  if timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $$out $$job > $$out.log 2>&1 && grep -q "DONE (PASS" $$out.log \
-	     && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" $$out.log; then \
-	    echo "formal: $$unit/$$name PASS ($$(grep -c 'DONE (PASS' $$out.log) tasks)"; \
-	  else echo "formal: $$unit/$$name FAIL (log in $$out.log)"; fail=1; fi; \
-	done; exit $$fail
 
 # Synthesis of the default build at the slow corner
 synth: $(BUILD)/elab/design.f
