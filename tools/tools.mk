@@ -30,3 +30,6 @@ SYNTH_UNIT_SLACK ?= awk '/^endpoints:/ { on = 1; next } \
     if (!(unit in worst) || slack < worst[unit]) worst[unit] = slack } \
   END { if (!on) { print "unit slack: no endpoint list in the log"; exit 1 } \
     for (unit in worst) printf "unit slack: %-16s %9.1f ps over %d endpoints\n", unit, worst[unit], count[unit] }' 
+
+# Commands of the other flows, one include each
+include $(filter-out tools/tools.mk,$(wildcard tools/*.mk))
