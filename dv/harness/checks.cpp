@@ -4,6 +4,8 @@
 #include <algorithm>
 #include <cstdio>
 
+#include "model_hook.h"
+
 namespace wk {
 
 void Checks::fail(const PortSample& s, const std::string& text) {
@@ -21,6 +23,56 @@ void Checks::note_table(const VfTable& next, const Plants& plants) {
     excused_[d] = !vf_supports(next, plants.vr[d].value, plants.cg[d].value);
     prev_vid_[d] = plants.vr[d].value;
   }
+}
+
+// Grants on the port against the package budget of the pass that produced them. A pass starts in
+// the cycle after the strobe and uses the budget of that cycle, which the capping model gives
+// once the model has taken the strobe edge. Its grants show at one edge at most 1,000 cycles
+// after the strobe, and until then the port still holds the grants of the pass before.
+void Checks::check_grant_budget(const PortSample& s, const Mirror& mirror) {
+  char text[240];
+
+  // Start of a pass: take its budget
+  if (s.rst_n && since_strobe_ == 0) {
+    budget_before_ = budget_now_;
+    if (model) {
+      budget_now_ = model->cap_budget().budget;
+    } else {
+      fail(s, "the grant check has no reference model to take the pass budget from");
+      budget_now_ = 0;
+    }
+    pass_shown_ = false;
+  }
+
+  // The pass's grants show at the edge where the port changes
+  const bool window = since_strobe_ >= 1 && since_strobe_ <= 1001;
+  const bool changed = have_prev_ && prev_.rst_n && s.rst_n && s.core_grant != prev_.core_grant;
+  if (changed && window) {
+    if (pass_shown_) fail(s, "grants changed twice after one period strobe");
+    pass_shown_ = true;
+  }
+  if (changed && !window) fail(s, "grants changed outside the 1,000 cycles after a period strobe");
+
+  // A pass whose grants equal the last ones never shows a change, so past the window they are its own
+  uint64_t sum = 0;
+  for (int c = 0; c < kNumCores; ++c) sum += s.core_grant[c];
+  const bool own = pass_shown_ || since_strobe_ < 0 || since_strobe_ > 1001;
+  const uint32_t limit = own ? budget_now_ : budget_before_;
+  if (s.rst_n && sum > limit) {
+    std::snprintf(text, sizeof text, "grants sum to %llu, above the package budget %u of the %s pass",
+                  static_cast<unsigned long long>(sum), limit, own ? "last" : "previous");
+    fail(s, text);
+  }
+
+  // Count cycles from the strobe; a reset drops both passes
+  if (!s.rst_n) {
+    budget_now_ = budget_before_ = 0;
+    pass_shown_ = false;
+    since_strobe_ = -1;
+    return;
+  }
+  if (since_strobe_ >= 0) ++since_strobe_;
+  if (mirror.strobe) since_strobe_ = 0;
 }
 
 void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirror) {
@@ -57,33 +109,7 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
     }
   }
 
-  // Grants within the budget of the pass that produced them
-  if (check_grants) {
-    uint64_t sum = 0;
-    for (int c = 0; c < kNumCores; ++c) sum += s.core_grant[c];
-    const bool window = since_strobe_ >= 0 && since_strobe_ <= 1001;
-    const uint32_t limit = window ? std::max(budget_now_, budget_before_) : budget_now_;
-    if (sum > limit) {
-      std::snprintf(text, sizeof text, "grants sum to %llu, above the budget in force %u",
-                    static_cast<unsigned long long>(sum), limit);
-      fail(s, text);
-    }
-    if (have_prev_ && prev_.rst_n && s.rst_n && !window && s.core_grant != prev_.core_grant) {
-      fail(s, "grants changed more than 1,000 cycles after the period strobe");
-    }
-
-    // Outputs before a reset edge still belong to the last pass
-    if (!s.rst_n) {
-      budget_now_ = budget_before_ = 0;
-      since_strobe_ = -1;
-    }
-    if (since_strobe_ >= 0) ++since_strobe_;
-    if (mirror.strobe) {
-      budget_before_ = budget_now_;
-      budget_now_ = mirror.budget_active;
-      since_strobe_ = 0;
-    }
-  }
+  if (check_grants) check_grant_budget(s, mirror);
 
   // Outputs after a reset edge
   if (check_reset_outputs && have_prev_ && !prev_.rst_n) {

@@ -12,10 +12,15 @@
 
 namespace wk {
 
+class Model;
+
 class Checks {
  public:
   // Table the physical check runs against, the last one the scenario applied
   std::optional<VfTable> table;
+
+  // Reference model whose capping budget bounds the grants of each pass
+  const Model* model = nullptr;
 
   bool check_vf = true;
   bool check_grants = true;
@@ -35,14 +40,18 @@ class Checks {
 
  private:
   void fail(const PortSample& s, const std::string& text);
+  void check_grant_budget(const PortSample& s, const Mirror& mirror);
 
   bool seen_reset_ = false;
   bool have_prev_ = false;
   PortSample prev_;
   std::array<bool, kNumDomains> excused_{};
   std::array<int, kNumDomains> prev_vid_{};
+
+  // Budgets of the last pass and the one before, and whether the last pass's grants have shown
   uint32_t budget_now_ = 0;
   uint32_t budget_before_ = 0;
+  bool pass_shown_ = false;
   int64_t since_strobe_ = -1;
 };
 
