@@ -1,0 +1,349 @@
+// Test-plan cover points
+
+// Sensor site levels and fault causes
+module wk_cover_sense_site (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [1:0] level,
+    input logic       miss_set,
+    input logic       stuck_set,
+    input logic       fault_enter,
+    input logic       fault
+);
+
+  logic fault_prev_r;
+
+  always_ff @(posedge i_clk) begin
+    fault_prev_r <= i_rst_n && fault;
+  end
+
+  site_level_0 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd0);
+  site_level_1 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd1);
+  site_level_2 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd2);
+  site_fault_missing :
+  cover property (@(posedge i_clk) miss_set);
+  site_fault_stuck :
+  cover property (@(posedge i_clk) stuck_set);
+  site_fault_entry :
+  cover property (@(posedge i_clk) fault_enter);
+  site_fault_recovery :
+  cover property (@(posedge i_clk) i_rst_n && fault_prev_r && !fault);
+
+endmodule
+
+// Domain levels, escalation and release
+module wk_cover_droop_domain (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic [1:0] level,
+    input logic [1:0] level_next,
+    input logic [1:0] base,
+    input logic       escalated,
+    input logic       escalate
+);
+
+  logic released;
+
+  assign released = i_rst_n && level_next < level;
+
+  domain_level_0 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd0);
+  domain_level_1 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd1);
+  domain_level_2 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd2);
+  domain_level_3 :
+  cover property (@(posedge i_clk) i_rst_n && level == 2'd3);
+  escalate_1_to_2 :
+  cover property (@(posedge i_clk) i_rst_n && escalate && level == 2'd1);
+  escalate_to_3_from_1 :
+  cover property (@(posedge i_clk) i_rst_n && escalate && level == 2'd2 && escalated && base == 2'd1);
+  escalate_to_3_from_2 :
+  cover property (@(posedge i_clk) i_rst_n && escalate && level == 2'd2 && !escalated);
+  release_from_1 :
+  cover property (@(posedge i_clk) released && level == 2'd1);
+  release_from_2 :
+  cover property (@(posedge i_clk) released && level == 2'd2);
+  release_from_3 :
+  cover property (@(posedge i_clk) released && level == 2'd3);
+
+endmodule
+
+// Sequencer decision rules, retargets and fault causes
+module wk_cover_dvfs_seq (
+    input logic       i_clk,
+    input logic       i_rst_n,
+    input logic       running,
+    input logic       idle,
+    input logic       f_known,
+    input logic       v_known,
+    input logic       ratio_up,
+    input logic       ratio_down,
+    input logic       vid_enough,
+    input logic       vid_differs,
+    input logic       vr_want,
+    input logic       cg_want,
+    input logic       vr_issue,
+    input logic       cg_issue,
+    input logic       vr_busy,
+    input logic       cg_busy,
+    input logic [2:0] target,
+    input logic       fault_enter,
+    input logic [2:0] cause_next,
+    input logic       fault_clear,
+    input logic       vr_stray,
+    input logic       cg_stray
+);
+
+  logic       decide;
+  logic [2:0] target_prev_r;
+  logic       live_r;
+  logic       retarget;
+
+  assign decide = i_rst_n && running && idle;
+
+  always_ff @(posedge i_clk) begin
+    target_prev_r <= target;
+    live_r <= i_rst_n;
+  end
+
+  assign retarget = i_rst_n && live_r && target != target_prev_r;
+
+  rule_resync_ratio :
+  cover property (@(posedge i_clk) decide && !f_known && cg_issue);
+  rule_resync_vid :
+  cover property (@(posedge i_clk) decide && f_known && !v_known && vr_issue);
+  rule_raise_ratio_first :
+  cover property (@(posedge i_clk) decide && f_known && v_known && ratio_up && vid_enough &&
+                  cg_issue);
+  rule_raise_vid_first :
+  cover property (@(posedge i_clk) decide && f_known && v_known && ratio_up && !vid_enough &&
+                  vr_issue);
+  rule_lower_ratio_first :
+  cover property (@(posedge i_clk) decide && f_known && v_known && ratio_down && cg_issue);
+  rule_vid_only :
+  cover property (@(posedge i_clk) decide && f_known && v_known && !ratio_up && !ratio_down &&
+                  vid_differs && vr_issue);
+  rule_at_target :
+  cover property (@(posedge i_clk) decide && f_known && v_known && !ratio_up && !ratio_down &&
+                  !vid_differs);
+  rule_held_by_owed_answers :
+  cover property (@(posedge i_clk) i_rst_n && ((vr_want && !vr_issue) || (cg_want && !cg_issue)));
+  retarget_vr_in_flight :
+  cover property (@(posedge i_clk) retarget && vr_busy);
+  retarget_cg_in_flight :
+  cover property (@(posedge i_clk) retarget && cg_busy);
+  fault_vr_accept :
+  cover property (@(posedge i_clk) fault_enter && cause_next == 3'd1);
+  fault_vr_response :
+  cover property (@(posedge i_clk) fault_enter && cause_next == 3'd2);
+  fault_vr_error :
+  cover property (@(posedge i_clk) fault_enter && cause_next == 3'd3);
+  fault_cg_accept :
+  cover property (@(posedge i_clk) fault_enter && cause_next == 3'd4);
+  fault_cg_response :
+  cover property (@(posedge i_clk) fault_enter && cause_next == 3'd5);
+  fault_cg_error :
+  cover property (@(posedge i_clk) fault_enter && cause_next == 3'd6);
+  fault_cleared :
+  cover property (@(posedge i_clk) i_rst_n && fault_clear);
+  stray_vr_response :
+  cover property (@(posedge i_clk) i_rst_n && vr_stray);
+  stray_cg_response :
+  cover property (@(posedge i_clk) i_rst_n && cg_stray);
+
+endmodule
+
+// Allocation passes
+module wk_cover_alloc (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic done,
+    input logic scaled,
+    input logic all_boosting,
+    input logic any_acknowledged
+);
+
+  pass_filled :
+  cover property (@(posedge i_clk) i_rst_n && done && !scaled);
+  pass_scaled :
+  cover property (@(posedge i_clk) i_rst_n && done && scaled);
+  pass_every_core_boosting :
+  cover property (@(posedge i_clk) i_rst_n && done && all_boosting);
+  pass_boost_admitted :
+  cover property (@(posedge i_clk) i_rst_n && done && any_acknowledged);
+
+endmodule
+
+// APB error responses
+module wk_cover_regs #(
+    parameter int NUM_REGIONS = 16
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic                   setup_write,
+    input logic                   read_capture,
+    input logic                   strobe_full,
+    input logic [            3:0] region,
+    input logic [NUM_REGIONS-1:0] mapped,
+    input logic [NUM_REGIONS-1:0] legal
+);
+
+  logic write_refused;
+
+  assign write_refused = i_rst_n && setup_write && strobe_full && !legal[region];
+
+  slverr_read_unmapped :
+  cover property (@(posedge i_clk) i_rst_n && read_capture && !mapped[region]);
+  slverr_write_strobe :
+  cover property (@(posedge i_clk) i_rst_n && setup_write && !strobe_full);
+  slverr_write_unmapped :
+  cover property (@(posedge i_clk) write_refused && !mapped[region]);
+
+  // Refused writes to mapped registers, by region, which separates the
+  // read-only, encoding, VF-table, spectrum-pending and release cases
+  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
+    slverr_write_refused :
+    cover property (@(posedge i_clk) write_refused && mapped[r] && region == r);
+  end
+
+endmodule
+
+// Corner cases that meet across units
+module wk_cover_pcu #(
+    parameter int NUM_SITES = 8
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic [NUM_SITES-1:0][1:0] site_level,
+    input logic [          7:0][1:0] domain_level,
+    input logic [          7:0]      vr_offered,
+    input logic [NUM_SITES-1:0]      stuck_set,
+    input logic [NUM_SITES-1:0]      site_flag,
+    input logic                      spec_commit,
+    input logic                      boundary,
+    input logic [          7:0]      damp_tight,
+    input logic                      trip,
+    input logic                      sweep_done,
+    input logic                      limit_event
+);
+
+  logic [NUM_SITES-1:0] site_level_1;
+  logic [NUM_SITES-1:0] site_level_2;
+  logic [          7:0] domain_throttled;
+
+  // Flag sites and domains by level
+  always_comb begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      site_level_1[s] = site_level[s] == 2'd1;
+      site_level_2[s] = site_level[s] == 2'd2;
+    end
+    for (int d = 0; d < 8; d++) begin
+      domain_throttled[d] = domain_level[d] != 2'd0;
+    end
+  end
+
+  droop_during_vr_command :
+  cover property (@(posedge i_clk) i_rst_n && |(domain_throttled & vr_offered));
+  sites_at_levels_1_and_2 :
+  cover property (@(posedge i_clk) i_rst_n && |site_level_1 && |site_level_2);
+  stuck_while_flagged :
+  cover property (@(posedge i_clk) i_rst_n && |(stuck_set & site_flag));
+  spectrum_commit_mid_block :
+  cover property (@(posedge i_clk) i_rst_n && spec_commit && !boundary);
+  damping_during_droop :
+  cover property (@(posedge i_clk) i_rst_n && |(damp_tight & domain_throttled));
+  thermal_trip :
+  cover property (@(posedge i_clk) i_rst_n && trip);
+  sweep_finished :
+  cover property (@(posedge i_clk) i_rst_n && sweep_done);
+  limit_reached :
+  cover property (@(posedge i_clk) i_rst_n && limit_event);
+
+endmodule
+
+bind wk_sense_site wk_cover_sense_site u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .level      (o_level),
+    .miss_set   (o_miss_set),
+    .stuck_set  (o_stuck_set),
+    .fault_enter(o_fault_enter),
+    .fault      (o_fault)
+);
+
+bind wk_droop_domain wk_cover_droop_domain u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .level     (level_r),
+    .level_next(level_nxt),
+    .base      (base_r),
+    .escalated (escalated_r),
+    .escalate  (escalate_now)
+);
+
+bind wk_dvfs_seq wk_cover_dvfs_seq u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .running    (running),
+    .idle       (idle),
+    .f_known    (f_known_r),
+    .v_known    (v_known_r),
+    .ratio_up   (target_ratio > ratio_r),
+    .ratio_down (target_ratio < ratio_r),
+    .vid_enough (vid_r >= target_vid),
+    .vid_differs(vid_r != target_vid),
+    .vr_want    (vr_want),
+    .cg_want    (cg_want),
+    .vr_issue   (vr_issue),
+    .cg_issue   (cg_issue),
+    .vr_busy    (vr_valid_r || vr_wait_r),
+    .cg_busy    (cg_valid_r || cg_wait_r),
+    .target     (i_target),
+    .fault_enter(i_rst_n && !fault_r && fault_nxt),
+    .cause_next (cause_nxt),
+    .fault_clear(clear_fault),
+    .vr_stray   (o_vr_stray),
+    .cg_stray   (o_cg_stray)
+);
+
+bind wk_alloc wk_cover_alloc u_cover (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .done            (o_done),
+    .scaled          (o_scaled),
+    .all_boosting    (&boost_req_r),
+    .any_acknowledged(|o_core_boost_ack)
+);
+
+bind wk_regs wk_cover_regs u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .setup_write (i_psel && !i_penable && i_pwrite),
+    .read_capture(read_capture),
+    .strobe_full (i_pstrb == '1),
+    .region      (addr_region),
+    .mapped      (region_mapped),
+    .legal       (region_legal)
+);
+
+bind wk_pcu wk_cover_pcu #(
+    .NUM_SITES(NUM_SITES)
+) u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .site_level  (site_level),
+    .domain_level(domain_level),
+    .vr_offered  (o_vr_cmd_valid),
+    .stuck_set   (stuck_set),
+    .site_flag   (site_flag),
+    .spec_commit (spec_commit),
+    .boundary    (boundary),
+    .damp_tight  (damp_tight),
+    .trip        (trip),
+    .sweep_done  (sweep_done),
+    .limit_event (limit_event)
+);
