@@ -9,10 +9,12 @@ SIGNOFF_SIM ?= poppy sim
 
 # Synthesize for the proof: folder, file list, top, reset, parameters,
 # libraries, constraints, modules kept as boxes. Registers keep their
-# polarity, and the inner stages are kept as hints for the checker.
+# polarity, and the inner stages are kept as hints for the checker. Boxes
+# that take parameters are named by them, as the reference names them.
 define signoff_synth
 cd $1 && $(SIGNOFF_SYNTH) --top $3 --reset $4 $(foreach p,$5,-G $p) \
-  $(foreach lib,$6,--lib $(lib)) $(foreach box,$8,--blackbox $(box)) --sdc $7 --same-polarity \
+  $(foreach lib,$6,--lib $(lib)) $(foreach box,$8,--blackbox $(box)) \
+  $(if $8,--boxes-by-parameters) --sdc $7 --same-polarity \
   --stages stages --stat stat.txt --threads $(SIGNOFF_THREADS) -o net.v -f $2 \
   > synth.log 2>&1
 endef
@@ -26,10 +28,12 @@ cd $1 && $(SIGNOFF_SYNTH) counts --top $3 $(foreach lib,$4,--lib $(lib)) $2
 endef
 
 # Write the reference: folder, file list, top, parameters, macro libraries,
-# macro modules, macro models. The macros stay boxes, compared at their pins.
+# macro modules, macro models, other modules kept as boxes. The boxes are
+# compared at their pins.
 define signoff_ref
 cd $1 && $(SIGNOFF_SYNTH) ref --top $3 $(foreach p,$4,-G $p) \
-  $(foreach lib,$5,--lib $(lib)) $(foreach box,$6,--blackbox $(box)) \
+  $(foreach lib,$5,--lib $(lib)) $(foreach box,$6 $8,--blackbox $(box)) \
+  $(if $8,--boxes-by-parameters) \
   --findings ref.findings -o ref.v $7 -f $2 > ref.log 2>&1
 endef
 
