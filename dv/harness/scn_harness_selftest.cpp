@@ -9,10 +9,12 @@ struct Bench {
   wk::Plants plants;
   wk::Mirror mirror;
   wk::Checks checks;
+  wk::Model model{1};
   wk::PortSample s;
   uint64_t cycle = 0;
 
   Bench() {
+    checks.model = &model;
     s.rst_n = false;
     edge();
     s.rst_n = true;
@@ -22,6 +24,22 @@ struct Bench {
     s.cycle = cycle++;
     mirror.edge(s);
     checks.edge(s, plants, mirror);
+    model.edge(s);
+  }
+
+  // An APB write on the pins, which the model takes as the block would
+  void write(uint16_t addr, uint32_t data) {
+    s.psel = true;
+    s.pwrite = true;
+    s.paddr = addr;
+    s.pwdata = data;
+    s.pstrb = 0xF;
+    edge();
+    s.penable = true;
+    edge();
+    s.psel = false;
+    s.penable = false;
+    edge();
   }
 };
 
@@ -66,11 +84,11 @@ WK_SCENARIO(harness_selftest, "the harness invariants fire on planted faults", 1
     expect_fire(bench, "voltage lowered before the frequency was brought into the new table");
   }
 
-  // Grants above the budget in force
+  // Grants above the budget of their pass
   {
     Bench bench;
-    bench.mirror.budget_shadow = 100;
-    bench.mirror.loop_pending = true;
+    bench.write(WK_PCU_BUDGET_CEIL, 100);
+    bench.write(WK_PCU_COMMIT, WK_PCU_COMMIT_LOOP);
     while (!bench.mirror.strobe) bench.edge();
     for (int i = 0; i < 1100; ++i) bench.edge();
     expect_quiet(bench, "zero grants");
