@@ -30,6 +30,13 @@ bool episode(Context& ctx, Bench& b) {
   return true;
 }
 
+// Fail on a copy word that differs from its site's averages at the set event, or a round that meets a copy
+void expect_snapshot_rule(Context& ctx) {
+  const LogRef& log = ctx.model.log();
+  ctx.check(log.rule_breaks() == 0, "%llu breaks of the snapshot rule, the first: %s",
+            static_cast<unsigned long long>(log.rule_breaks()), log.first_break().c_str());
+}
+
 }  // namespace
 
 WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with the log full, every snapshot "
@@ -143,4 +150,5 @@ WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with th
   ctx.check(taken == std::min(free_slots, kNumSites), "%d set entries took a slot with %d free", taken, free_slots);
   for (int a = 0; a < 2 * words; ++a)
     ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD((pointer * words + a) % (slots * words))));
+  expect_snapshot_rule(ctx);
 }

@@ -9,6 +9,7 @@ namespace {
 
 constexpr uint8_t kTypeResSet = 3;
 constexpr uint32_t kCountMax = 65535;
+constexpr size_t kTraceLimit = 1u << 20;
 
 uint32_t add_saturate(uint32_t count, uint32_t more) { return std::min<uint32_t>(count + more, kCountMax); }
 
@@ -55,6 +56,13 @@ uint16_t LogRef::edge(uint64_t cycle, const std::vector<Event>& events, bool pop
     const uint32_t low = bin0 < kNumBins ? static_cast<uint16_t>(average(c.site, bin0)) : 0u;
     const uint32_t high = bin1 < kNumBins ? static_cast<uint16_t>(average(c.site, bin1)) : 0u;
     const int address = c.slot * kSlotWords + c.word;
+    const uint32_t low_set = bin0 < kNumBins ? static_cast<uint16_t>(set_averages_[c.site][bin0]) : 0u;
+    const uint32_t high_set = bin1 < kNumBins ? static_cast<uint16_t>(set_averages_[c.site][bin1]) : 0u;
+    if (low != low_set || high != high_set) {
+      note("cycle " + std::to_string(cycle) + ": snapshot word " + std::to_string(c.word) + " of site " +
+           std::to_string(c.site) + " in slot " + std::to_string(c.slot) +
+           " takes averages that moved after the set event");
+    }
     memory_[address] = low | (high << 16);
     known_[address] = true;
     if (++c.word == kSlotWords) copies_.pop_front();
@@ -110,6 +118,10 @@ uint16_t LogRef::edge(uint64_t cycle, const std::vector<Event>& events, bool pop
       const int k = (arbiter_ + n) % kSources;
       if (holding_[k]) {
         taken = k;
+        int from_zero = 0;
+        while (!holding_[from_zero]) ++from_zero;
+        if (from_zero != k) ++pointer_decided_;
+        if (grants_.size() < kTraceLimit) grants_.push_back({cycle, k, arbiter_, from_zero});
         move_ = holding_[k];
         holding_[k].reset();
         arbiter_ = (k + 1) % kSources;
@@ -118,9 +130,23 @@ uint16_t LogRef::edge(uint64_t cycle, const std::vector<Event>& events, bool pop
     }
   }
 
+  // Keep each site's averages at its set event; the copies of earlier rounds must have ended by then
+  bool set_now = false;
+  for (const Event& ev : events) {
+    if (ev.type != kTypeResSet) continue;
+    set_now = true;
+    for (int bin = 0; bin < kNumBins; ++bin) set_averages_[ev.index][bin] = average(ev.index, bin);
+  }
+  if (set_now && !copies_.empty()) {
+    note("cycle " + std::to_string(cycle) + ": set events arrive with " + std::to_string(copies_.size()) +
+         " copies still queued");
+  }
+
   // Holding registers take this edge's events
   for (const Event& ev : events) {
-    if (holding_[ev.source] && ev.source != taken) {
+    const bool drop = holding_[ev.source] && ev.source != taken;
+    if (arrivals_.size() < kTraceLimit) arrivals_.push_back({cycle, ev.source, drop});
+    if (drop) {
       ++drops_waiting_;
       ++dropped_total_;
       continue;
@@ -133,6 +159,17 @@ uint16_t LogRef::edge(uint64_t cycle, const std::vector<Event>& events, bool pop
     holding_[ev.source] = e;
   }
   return irq;
+}
+
+void LogRef::note(const std::string& text) {
+  if (rule_breaks_++ == 0) first_break_ = text;
+  if (messages_.size() < 20) messages_.push_back(text);
+}
+
+std::vector<std::string> LogRef::take_messages() {
+  std::vector<std::string> out;
+  out.swap(messages_);
+  return out;
 }
 
 bool LogRef::mapped(uint16_t offset) const {

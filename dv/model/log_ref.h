@@ -6,6 +6,7 @@
 #include <deque>
 #include <functional>
 #include <optional>
+#include <string>
 #include <vector>
 
 #include "ports.h"
@@ -81,6 +82,31 @@ class LogRef {
   uint64_t no_snapshot() const { return no_snapshot_total_; }
   const std::deque<Entry>& entries() const { return log_; }
 
+  // Arbiter trace for scenarios: every event offered to a holding register and every grant.
+  // `from_zero` is the source a scan from 0 would have taken, so a grant where it differs
+  // from `source` is one that only the round-robin pointer decides.
+  struct Arrival {
+    uint64_t cycle = 0;
+    int source = 0;
+    bool dropped = false;
+  };
+  struct Grant {
+    uint64_t cycle = 0;
+    int source = 0;
+    int pointer = 0;
+    int from_zero = 0;
+  };
+  const std::vector<Arrival>& arrivals() const { return arrivals_; }
+  const std::vector<Grant>& grants() const { return grants_; }
+  uint64_t pointer_decided() const { return pointer_decided_; }
+  int pointer() const { return arbiter_; }
+
+  // Breaks of the snapshot rule: a copy word that differs from its site's averages at the set event,
+  // or set events that arrive while a copy is still queued
+  std::vector<std::string> take_messages();
+  uint64_t rule_breaks() const { return rule_breaks_; }
+  const std::string& first_break() const { return first_break_; }
+
  private:
   struct Copy {
     int slot = 0;
@@ -108,6 +134,15 @@ class LogRef {
   uint64_t appended_ = 0;
   uint64_t dropped_total_ = 0;
   uint64_t no_snapshot_total_ = 0;
+  void note(const std::string& text);
+
+  std::array<std::array<int16_t, kNumBins>, kNumSites> set_averages_{};
+  std::vector<std::string> messages_;
+  uint64_t rule_breaks_ = 0;
+  std::string first_break_;
+  std::vector<Arrival> arrivals_;
+  std::vector<Grant> grants_;
+  uint64_t pointer_decided_ = 0;
 };
 
 }  // namespace wk
