@@ -90,4 +90,7 @@ module fv_alloc
 
   assert property (@(posedge i_clk) !checked_r || !i_rst_n || (grant_total <= TOTAL_W'(budget)));
 
+  // Reach the end of a pass with a boost admitted, so that the assumptions leave passes to check
+  cover property (@(posedge i_clk) i_rst_n && done && (core_boost_ack != '0) && (grant_total != '0));
+
 endmodule
