@@ -1,0 +1,111 @@
+// Droop bound in simulation
+
+module tb_droop_bound;
+  import wk_pkg::*;
+
+  localparam int NUM_SITES = 2;
+  localparam int NUM_CORES = 4;
+  localparam int CYCLES = 20000;
+  localparam int RESETS = 4;
+
+  logic                               clk = 1'b0;
+  logic                               rst_n;
+  sense_code_t      [  NUM_SITES-1:0] code;
+  logic             [  NUM_SITES-1:0] valid;
+  sense_site_cfg_t  [  NUM_SITES-1:0] site_cfg;
+  sense_fault_cfg_t                   fault_cfg;
+  vid_t             [NUM_DOMAINS-1:0] nominal_vid;
+  domain_mask_t     [  NUM_SITES-1:0] site_mask;
+  droop_cfg_t                         droop_cfg;
+  logic             [  NUM_CORES-1:0] damp_pulse;
+
+  int                                 crossings;
+
+  fv_droop_bound #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_CORES(NUM_CORES)
+  ) u_bound (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_code       (code),
+      .i_valid      (valid),
+      .i_site_cfg   (site_cfg),
+      .i_fault_cfg  (fault_cfg),
+      .i_nominal_vid(nominal_vid),
+      .i_site_mask  (site_mask),
+      .i_droop_cfg  (droop_cfg),
+      .i_damp_pulse (damp_pulse)
+  );
+
+  always #1 clk = ~clk;
+
+  // Pick one of the four gains the proof takes
+  function automatic logic [CAL_GAIN_W-1:0] pick_gain();
+    unique case ($urandom_range(3))
+      0: return 14'h1000;
+      1: return 14'h2800;
+      2: return 14'h0001;
+      default: return 14'h3fff;
+    endcase
+  endfunction
+
+  // Count the crossings the checker sees, so that a quiet run is caught
+  always @(posedge clk) begin
+    for (int s = 0; s < NUM_SITES; s++) begin
+      if (rst_n && u_bound.cross_level[s] != '0) crossings++;
+    end
+  end
+
+  initial begin
+    crossings = 0;
+    rst_n = 1'b0;
+    code = '0;
+    valid = '0;
+    damp_pulse = '0;
+
+    // Hold one set of settings for the run, since the bound assumes them still
+    for (int s = 0; s < NUM_SITES; s++) begin
+      site_cfg[s].enable = (s == 0) || ($urandom_range(7) != 0);
+      site_cfg[s].home = DOMAIN_W'($urandom_range(NUM_DOMAINS - 1));
+      site_cfg[s].offset = (s == 0) ? '0 : CAL_OFFSET_W'($signed($urandom_range(64)) - 32);
+      site_cfg[s].gain = (s == 0) ? 14'h1000 : pick_gain();
+      site_cfg[s].thresh1 = CAL_THRESH_W'($urandom_range(40, 160));
+      site_cfg[s].thresh2 = site_cfg[s].thresh1 + CAL_THRESH_W'($urandom_range(10, 120));
+      site_cfg[s].hyst1 = CAL_THRESH_W'($urandom_range(0, 40));
+      site_cfg[s].hyst2 = CAL_THRESH_W'($urandom_range(0, 40));
+      site_mask[s] = domain_mask_t'($urandom) | (domain_mask_t'(1) << site_cfg[s].home);
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) nominal_vid[d] = vid_t'($urandom_range(40, 56));
+    fault_cfg.good_limit = FAULT_CNT_W'($urandom_range(1, 8));
+    fault_cfg.stuck_limit = FAULT_CNT_W'($urandom_range(4, 64));
+    fault_cfg.miss_limit = FAULT_CNT_W'($urandom_range(2, 16));
+    droop_cfg.hold_time = DROOP_TIME_W'($urandom_range(1, 24));
+    droop_cfg.esc_time = DROOP_TIME_W'($urandom_range(1, 40));
+    $display("tb_droop_bound: gains %h %h, thresholds %0d %0d", site_cfg[0].gain,
+             site_cfg[1].gain, site_cfg[0].thresh1, site_cfg[0].thresh2);
+
+    // Drive codes near the trip points, with misses, stuck runs and resets in traffic
+    for (int round = 0; round < RESETS; round++) begin
+      rst_n <= 1'b0;
+      repeat (3) @(posedge clk);
+      rst_n <= 1'b1;
+      for (int cycle = 0; cycle < CYCLES / RESETS; cycle++) begin
+        for (int s = 0; s < NUM_SITES; s++) begin
+          valid[s] <= ($urandom_range(15) != 0);
+          if ($urandom_range(7) != 0) begin
+            code[s] <= sense_code_t'(int'(nominal_vid[site_cfg[s].home]) * 16 - 200 +
+                                     $urandom_range(260));
+          end
+        end
+        damp_pulse <= NUM_CORES'($urandom);
+        @(posedge clk);
+      end
+      $display("tb_droop_bound: round %0d done, %0d crossings so far", round, crossings);
+    end
+
+    if (crossings < CYCLES / 100) $error("tb_droop_bound: only %0d threshold crossings", crossings);
+    $display("tb_droop_bound: %0d cycles, %0d crossings", CYCLES, crossings);
+    $finish;
+  end
+
+endmodule
