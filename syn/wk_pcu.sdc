@@ -3,7 +3,13 @@
 # Clock, 400 MHz, in picoseconds
 set clk_period 2500
 create_clock -name clk -period $clk_period [get_ports i_clk]
-set_clock_uncertainty 50 [get_clocks clk]
+
+# Jitter and margin. Jitter drops out of a hold check, which launches and
+# captures on the same edge, and the skew of the built tree is timed exactly,
+# so hold keeps a 20 ps margin only. At 50 ps every short path between two
+# registers would be padded with delay cells.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # Port budgets: the integrator's logic takes up to 30% of the period on each side
 set in_max [expr {0.30 * $clk_period}]
