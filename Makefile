@@ -44,13 +44,58 @@ HARNESS_SOURCES := $(wildcard dv/harness/*.cpp dv/model/*.cpp)
 HARNESS_DEPS := $(wildcard dv/harness/* dv/model/* dv/tb/common/* sw/*.h)
 WAIVERS := rtl/wk_pcu.vlt
 
-# Options shared by every simulation build. SIM_OPT, when set, replaces the
-# optimization of the top-level model; the mutant runs set -O0, which builds
-# the whole design in a quarter of the time and runs it at less than half speed.
-SIM_OPT ?=
-SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) --vpi --assert --x-assign unique --x-initial unique -Wno-fatal
-SIM_FLAGS_TOP := $(SIM_FLAGS) $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,$(if $(SIM_OPT),-MAKEFLAGS $(opt)=$(SIM_OPT)))
+# Options shared by every simulation build
+SIM_CHECKS := --vpi --assert --x-assign unique --x-initial unique -Wno-fatal
+SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) $(SIM_CHECKS)
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
+
+# Top-level builds. Verilator only writes the model, one C++ file per class and
+# none grouped, and a recursive make compiles it. That way every build draws on
+# the same job slots, and a mutant copy recompiles only the files that its change
+# touches and takes the rest from the compiler cache.
+SIM_FLAGS_TOP := --cc --exe $(SIM_CHECKS) --output-groups 0
+SIM_CXX_FLAGS_TOP := -std=c++17 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
+
+# Optimization of the model's per-cycle code, its set-up code, the Verilator
+# runtime and the harness. The per-cycle code stays at -O1, because at -O0 the
+# default build's tests ran four to five times slower.
+SIM_OPT_FAST ?= -O1
+SIM_OPT_SLOW ?= -O0
+SIM_OPT_GLOBAL ?= -O1
+SIM_OPT_HARNESS ?= -Os
+
+# Headers that the harness files read, compiled once per build. Parsing them was
+# most of each harness file's compile time. A renamed harness header must be
+# renamed here too.
+define SIM_HARNESS_PCH
+#include <algorithm>
+#include <array>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <memory>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "verilated.h"
+#include "V$(TOP).h"
+#include "scenario_util.h"
+#include "core_power.h"
+endef
+
+# Settings read after Verilator's own makefile
+define SIM_BUILD_MK
+OPT_FAST := $(SIM_OPT_FAST)
+OPT_SLOW := $(SIM_OPT_SLOW)
+OPT_GLOBAL := $(SIM_OPT_GLOBAL)
+$$(VK_USER_OBJS): OPT_FAST := $(SIM_OPT_HARNESS) -include wk_harness.h -Winvalid-pch
+$$(VK_USER_OBJS): wk_harness.h.gch
+wk_harness.h.gch: wk_harness.h V$(TOP).h
+	$$(OBJCACHE) $$(CXX) $$(CXXFLAGS) $$(CPPFLAGS) $(SIM_OPT_HARNESS) -x c++-header $$< -o $$@
+endef
 
 .PHONY: all lint test elab formal synth mutants measure sims tbs clean tool-list
 all: lint test elab
@@ -76,13 +121,14 @@ SIM_BINS := $(BUILDS:%=$(BUILD)/sim_%/wk_sim)
 sims: $(SIM_BINS)
 
 $(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
-	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "build: sim_$*"
+	$(shell mkdir -p $(@D))$(file >$(@D)/wk_harness.h,$(SIM_HARNESS_PCH))$(file >$(@D)/wk_build.mk,$(SIM_BUILD_MK))
 	@start=$$(date +%s); \
-	$(SIM_VERILATE_TOP) $(SIM_FLAGS_TOP) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
-	  -CFLAGS "$(CXX_FLAGS) $(call harness_defines,$*)" \
-	  -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) \
+	{ $(SIM_VERILATE_TOP) $(SIM_FLAGS_TOP) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
+	    -CFLAGS "$(SIM_CXX_FLAGS_TOP) $(call harness_defines,$*)" \
+	    -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) && \
+	  $(MAKE) --no-print-directory -C $(@D) -f V$(TOP).mk -f wk_build.mk; } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: sim_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: sim_$* done in $$(( $$(date +%s) - start )) s"
 
