@@ -109,7 +109,8 @@ committed, with the make target that measured each.
 | Tone at 62.5 MHz at R = 4, beside an equal 37.5 MHz tone | no bin raised, 37.5 MHz bin within 0.25 dB | every folded bin at least 40 dB under an equal passband tone (7.8 dB of margin at the top level); 37.5 MHz bin 0.104 dB | `make test` (`tb_spectrum.11`, `spectrum_fold`) |
 | Ripple at a Q 6 resonance at 37.5 MHz, damping on against off, same seed | at least 6 dB lower, activity cut at most 15% | 46.89 to 13.45 mV p-p, 10.85 dB, no activity cut; site flagged 60 us (5.9 blocks) after the loop starts | `make test` (`resonance.11`) |
 | The same at other resonances, Q and ratios | as above | Q 3: 9.32 dB; Q 10: 11.74 dB; 25 MHz: 11.77 dB; 15 MHz at R = 8: 23.47 dB; 8 MHz at R = 16: 22.03 dB with 4.6% cut; N = 256: 10.13 dB. With throttled work lost (no backlog): 3.37 dB with 19.1% cut, a miss | `make measure` (`resonance.21` to `.28`) |
-| Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%; 220 W from load 0.3: 1.00 window, peak +2.74%. Windows of 1.43 ms and 2.04 ms not measured | `make measure` (`cap-step.3` to `.5`) |
+| Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%; 220 W from load 0.3: 1.00 window, peak +2.74% | `make measure` (`cap-step.3` to `.5`) |
+| The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario | `make test` |
 | Unit and top-level tests | all pass | 175 tests: 174 passed and `tb_spectrum.13` failed as a known issue, in 98 s after 4.5 minutes of building | `make test` |
@@ -160,8 +161,10 @@ The flat netlist names registers by unit but not the other cells.
   gives 3.37 dB with a 19.1% activity cut, and a sweep of the tight settings
   against the damping reference model (not the design) found at best 2.4 dB
   within a 15% cut.
-- Capping settling at the 1.43 ms and 2.04 ms windows was not measured. The
-  settling time grows with the gap between the ceiling and the load's power,
+- Capping settling was measured in closed loop at windows of 1 ms to 2.04 ms
+  only. Ten windows of the longest setting (64 s) would be 2.6e11 cycles,
+  beyond the simulation's reach.
+- The capping settling time grows with the gap between the ceiling and the load's power,
   because a limiter that does not set the budget holds its integrator at the
   ceiling. At the 64 s window an average can stop up to 98/256 of a power unit
   short of a constant input. In `cap_current` the current limiter sets the
