@@ -8,9 +8,12 @@ VERILATOR_COVERAGE ?= verilator_coverage
 # and the cover properties with --coverage-user. Toggle coverage stays off.
 COV_FLAGS := --coverage-line --coverage-user
 
-# Model optimization; -O0 builds the whole design in a quarter of the time
+# Model optimization; -O0 builds the whole design in a quarter of the time.
+# Verilator's model rules put the user's C++ options after OPT_FAST, so the
+# optimization level of CXX_FLAGS is taken out to let COV_OPT apply.
 COV_OPT ?= -O0
 COV_OPT_FLAGS := $(foreach opt,OPT_FAST OPT_SLOW OPT_GLOBAL,-MAKEFLAGS $(opt)=$(COV_OPT))
+COV_CXX_FLAGS := $(filter-out -O%,$(CXX_FLAGS))
 
 COV_SV := $(ROOT)/dv/coverage/wk_cover_points.sv $(ROOT)/dv/coverage/wk_coverage_dump.sv
 COV_CPP := $(ROOT)/dv/coverage/wk_coverage_dump.cpp
@@ -41,27 +44,27 @@ endef
 
 # Top-level harness, one per build
 $(COV_DIR)/sim_%/wk_sim: $(COV_DEPS) $(HARNESS_DEPS) $(COV_DIR)/top_wk_pcu.sv
-	$(call cov_build,sim_$*,wk_pcu,wk_sim,$(SIM_FLAGS) -F rtl/builds/$*.f,$(CXX_FLAGS) $(call harness_defines,$*),$(addprefix $(ROOT)/,$(HARNESS_SOURCES)))
+	$(call cov_build,sim_$*,wk_pcu,wk_sim,$(SIM_FLAGS) -F rtl/builds/$*.f,$(COV_CXX_FLAGS) $(call harness_defines,$*),$(addprefix $(ROOT)/,$(HARNESS_SOURCES)))
 
 # Unit testbenches, with the options of their own builds
 $(COV_DIR)/tb_alloc_%/tb_alloc: $(COV_DEPS) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*) $(COV_DIR)/top_wk_alloc.sv
-	$(call cov_build,tb_alloc_$*,wk_alloc,tb_alloc,$(SIM_FLAGS) -GNUM_CORES=$* -F rtl/wk_pcu.f,$(CXX_FLAGS) -DWK_NUM_CORES=$*,$(addprefix $(ROOT)/,$(TB_SOURCES_alloc)))
+	$(call cov_build,tb_alloc_$*,wk_alloc,tb_alloc,$(SIM_FLAGS) -GNUM_CORES=$* -F rtl/wk_pcu.f,$(COV_CXX_FLAGS) -DWK_NUM_CORES=$*,$(addprefix $(ROOT)/,$(TB_SOURCES_alloc)))
 
 $(COV_DIR)/tb_dvfs/tb_dvfs: $(COV_DEPS) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*) $(COV_DIR)/top_wk_dvfs.sv
-	$(call cov_build,tb_dvfs,wk_dvfs,tb_dvfs,$(SIM_FLAGS) -GNUM_CORES=32 -F rtl/wk_pcu.f,$(CXX_FLAGS) -DWK_NUM_CORES=32,$(addprefix $(ROOT)/,$(TB_SOURCES_dvfs)))
+	$(call cov_build,tb_dvfs,wk_dvfs,tb_dvfs,$(SIM_FLAGS) -GNUM_CORES=32 -F rtl/wk_pcu.f,$(COV_CXX_FLAGS) -DWK_NUM_CORES=32,$(addprefix $(ROOT)/,$(TB_SOURCES_dvfs)))
 
 $(COV_DIR)/tb_dvfs_%/tb_dvfs: $(COV_DEPS) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*) $(COV_DIR)/top_wk_dvfs.sv
-	$(call cov_build,tb_dvfs_$*,wk_dvfs,tb_dvfs,$(SIM_FLAGS) -GNUM_CORES=$* -F rtl/wk_pcu.f,$(CXX_FLAGS) -DWK_NUM_CORES=$*,$(addprefix $(ROOT)/,$(TB_SOURCES_dvfs)))
+	$(call cov_build,tb_dvfs_$*,wk_dvfs,tb_dvfs,$(SIM_FLAGS) -GNUM_CORES=$* -F rtl/wk_pcu.f,$(COV_CXX_FLAGS) -DWK_NUM_CORES=$*,$(addprefix $(ROOT)/,$(TB_SOURCES_dvfs)))
 
 $(COV_DIR)/tb_cordic/tb_cordic: $(COV_DEPS) $(wildcard dv/tb/cordic/* dv/tb/common/*) $(COV_DIR)/top_wk_cordic.sv
-	$(call cov_build,tb_cordic,wk_cordic,tb_cordic,$(filter-out --vpi,$(SIM_FLAGS)) -F rtl/wk_pcu.f,$(CXX_FLAGS),$(addprefix $(ROOT)/,$(TB_SOURCES_cordic)))
+	$(call cov_build,tb_cordic,wk_cordic,tb_cordic,$(filter-out --vpi,$(SIM_FLAGS)) -F rtl/wk_pcu.f,$(COV_CXX_FLAGS),$(addprefix $(ROOT)/,$(TB_SOURCES_cordic)))
 
 $(COV_DIR)/tb_mag/tb_mag: $(COV_DEPS) $(wildcard dv/tb/mag/* dv/tb/common/*) $(COV_DIR)/top_wk_goertzel_mag.sv
-	$(call cov_build,tb_mag,wk_goertzel_mag,tb_mag,$(filter-out --vpi,$(SIM_FLAGS)) -GNUM_BINS=8 -F rtl/wk_pcu.f,$(CXX_FLAGS),$(addprefix $(ROOT)/,$(TB_SOURCES_mag)))
+	$(call cov_build,tb_mag,wk_goertzel_mag,tb_mag,$(filter-out --vpi,$(SIM_FLAGS)) -GNUM_BINS=8 -F rtl/wk_pcu.f,$(COV_CXX_FLAGS),$(addprefix $(ROOT)/,$(TB_SOURCES_mag)))
 
 # Spectrum chain: sites, bins
 cov_spectrum_flags = $(filter-out --vpi,$(SIM_FLAGS)) -GNUM_SITES=$1 -GNUM_BINS=$2 -F rtl/wk_pcu.f $(ROOT)/dv/tb/spectrum/wk_spectrum_chain.sv
-cov_spectrum_cxx = $(CXX_FLAGS) -O2 -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"
+cov_spectrum_cxx = $(COV_CXX_FLAGS) -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"
 cov_spectrum_size = $(shell echo $1 | cut -c$2 | sed 's/^0//')
 
 $(COV_DIR)/tb_spectrum/tb_spectrum: $(COV_DEPS) $(SPECTRUM_TB_DEPS) $(COV_DIR)/top_wk_spectrum_chain.sv
