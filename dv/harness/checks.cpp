@@ -47,22 +47,23 @@ void Checks::check_grant_budget(const PortSample& s, const Mirror& mirror) {
   // The pass's grants show at the edge where the port changes
   const bool window = since_strobe_ >= 1 && since_strobe_ <= 1001;
   const bool changed = have_prev_ && prev_.rst_n && s.rst_n && s.core_grant != prev_.core_grant;
-  if (changed && window) {
-    if (pass_shown_) fail(s, "grants changed twice after one period strobe");
-    pass_shown_ = true;
-  }
-  if (changed && !window) fail(s, "grants changed outside the 1,000 cycles after a period strobe");
+  const bool shown = pass_shown_ || (changed && window);
 
   // A pass whose grants equal the last ones never shows a change, so past the window they are its own
   uint64_t sum = 0;
   for (int c = 0; c < kNumCores; ++c) sum += s.core_grant[c];
-  const bool own = pass_shown_ || since_strobe_ < 0 || since_strobe_ > 1001;
+  const bool own = shown || since_strobe_ < 0 || since_strobe_ > 1001;
   const uint32_t limit = own ? budget_now_ : budget_before_;
   if (s.rst_n && sum > limit) {
     std::snprintf(text, sizeof text, "grants sum to %llu, above the package budget %u of the %s pass",
                   static_cast<unsigned long long>(sum), limit, own ? "last" : "previous");
     fail(s, text);
   }
+
+  // One change per pass, inside its window
+  if (changed && window && pass_shown_) fail(s, "grants changed twice after one period strobe");
+  if (changed && !window) fail(s, "grants changed outside the 1,000 cycles after a period strobe");
+  pass_shown_ = shown;
 
   // Count cycles from the strobe; a reset drops both passes
   if (!s.rst_n) {
