@@ -211,4 +211,107 @@ void PowerMonitor::run(uint64_t cycles, uint64_t interval) {
   }
 }
 
+// Settling after a step
+
+Settling settling_of(const std::vector<PowerSample>& samples, uint64_t step_cycle, uint64_t window, double limit,
+                     double band) {
+  Settling out;
+  const double low = limit * (1.0 - band);
+  const double high = limit * (1.0 + band);
+  int64_t last_out = -1;
+  uint64_t last_cycle = 0;
+  double peak = 0.0;
+  for (const PowerSample& p : samples) {
+    if (p.cycle < step_cycle) continue;
+    const double units = p.power_short / 256.0;
+    peak = std::max(peak, units);
+    if (units < low || units > high) last_out = static_cast<int64_t>(p.cycle);
+    last_cycle = p.cycle;
+    out.final_units = units;
+  }
+  out.inside_at_end = last_out != static_cast<int64_t>(last_cycle);
+  out.windows = last_out < 0 ? 0.0 : static_cast<double>(static_cast<uint64_t>(last_out) - step_cycle) / window;
+  out.peak_percent = (peak - limit) / limit * 100.0;
+  out.final_percent = (out.final_units - limit) / limit * 100.0;
+  return out;
+}
+
+void report_settling(Context& ctx, const Settling& settled, double limit, double band, double deadline, bool judge) {
+  if (settled.inside_at_end) {
+    ctx.info("settled within %.0f%% after %.2f windows (limit %.0f units, final %.1f, %+.2f%%, peak %+.2f%%)",
+             band * 100.0, settled.windows, limit, settled.final_units, settled.final_percent, settled.peak_percent);
+  } else {
+    ctx.info("outside %.0f%% at the end of the run, %.2f windows after the step (limit %.0f units, final %.1f, "
+             "%+.2f%%, peak %+.2f%%)",
+             band * 100.0, settled.windows, limit, settled.final_units, settled.final_percent, settled.peak_percent);
+  }
+  if (!judge) {
+    ctx.info("settling not judged: the run ends before the %.0f-window deadline", deadline);
+    return;
+  }
+  ctx.check(settled.inside_at_end, "the short-window average %.1f is outside %.0f%% of the limit %.0f at the end of the run",
+            settled.final_units, band * 100.0, limit);
+  ctx.check(settled.windows <= deadline, "the short-window average took %.2f windows to settle within %.0f%%, allowed %.0f",
+            settled.windows, band * 100.0, deadline);
+}
+
+// Allocation passes against the reference
+
+PassCheck::PassCheck(Context& ctx) : ctx_(ctx) {
+  ctx.after_edge.push_back([this](const PortSample& s) { edge(s); });
+}
+
+void PassCheck::edge(const PortSample& s) {
+  if (!s.rst_n) {
+    stage_ = 0;
+    return;
+  }
+  const int64_t now = ctx_.dut_cycle();
+
+  // Compare the port with the expected result of the pass
+  if (stage_ == 2 && now == compare_at_) {
+    stage_ = 0;
+    ++passes;
+    if (expected_.scaled) ++scaled;
+    int wrong = 0;
+    for (int c = 0; c < kNumCores; ++c) {
+      if (s.core_grant[c] == expected_.grant[c] && s.core_boost_ack[c] == expected_.boost_ack[c]) continue;
+      if (++wrong == 1 && ++mismatches <= 5)
+        ctx_.check(false, "pass %u: core %d grant %u, boost %d; reference %u, boost %d (budget %u)",
+                   input_.pass_index, c, s.core_grant[c], static_cast<int>(s.core_boost_ack[c]), expected_.grant[c],
+                   static_cast<int>(expected_.boost_ack[c]), input_.budget);
+    }
+    last = expected_;
+  }
+
+  // Inputs of the pass, sampled in the cycle after the strobe
+  if (stage_ == 1) {
+    input_.req_level.assign(s.core_req_level.begin(), s.core_req_level.end());
+    for (uint8_t& level : input_.req_level) level &= 7;
+    input_.boost_req.assign(s.core_boost_req.begin(), s.core_boost_req.end());
+    expected_ = alloc_ref(input_);
+    const std::string problem = alloc_ref_check(input_, expected_);
+    if (!problem.empty()) ctx_.check(false, "pass %u: reference allocation fails its own check: %s", input_.pass_index, problem.c_str());
+    uint64_t demand = 0;
+    for (int c = 0; c < kNumCores; ++c) demand += input_.power[expected_.req[domain_of_core(c)]];
+    if (demand > input_.budget) ++binding;
+    compare_at_ = now + 1002;
+    stage_ = 2;
+  }
+
+  // The budget of the pass: the model has taken the strobe edge
+  if (armed && ctx_.mirror.strobe) {
+    if (stage_ == 2) ctx_.check(false, "pass %u was not compared before the next strobe", input_.pass_index);
+    input_ = AllocInput();
+    input_.budget = ctx_.model.cap_budget().budget;
+    input_.quantum = quantum;
+    input_.min = min;
+    input_.weight = weight;
+    for (int l = 0; l < kNumLevels; ++l) input_.power[l] = ctx_.mirror.vf_active[l].power;
+    input_.pass_index = static_cast<uint32_t>((now + 1) / 4000 - 1);
+    input_.num_cores = kNumCores;
+    stage_ = 1;
+  }
+}
+
 }  // namespace wk

@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "alloc_ref.h"
 #include "scenario_util.h"
 
 namespace wk {
@@ -153,5 +154,51 @@ class PowerMonitor {
 };
 
 const char* binding_name(int binding);
+
+// Settling of the short-window average after a step, from the monitor's samples
+struct Settling {
+  double windows = 0.0;      // from the step to the last sample outside the band
+  double peak_percent = 0.0;
+  double final_units = 0.0;
+  double final_percent = 0.0;
+  bool inside_at_end = false;
+};
+
+Settling settling_of(const std::vector<PowerSample>& samples, uint64_t step_cycle, uint64_t window, double limit,
+                     double band);
+
+// Prints the settling line; with judge set, fails a run that ends outside the band or settles after the
+// deadline
+void report_settling(Context& ctx, const Settling& settled, double limit, double band, double deadline, bool judge);
+
+// Every allocation pass against the reference allocation of its own inputs: the budget the capping model
+// gives in the cycle the pass starts, the requests of that cycle, and the minimums, weights and quantum
+// the scenario applied. The grants and boost acknowledges on the port are compared once the 1,000 cycles
+// in which the pass's results must show have passed.
+class PassCheck {
+ public:
+  explicit PassCheck(Context& ctx);
+
+  // Settings in force; arm only after the strobe that applied them
+  std::vector<uint16_t> min = std::vector<uint16_t>(kNumCores, 0);
+  std::vector<uint8_t> weight = std::vector<uint8_t>(kNumCores, 1);
+  uint16_t quantum = 0;
+  bool armed = false;
+
+  uint64_t passes = 0;
+  uint64_t scaled = 0;
+  uint64_t binding = 0;  // passes whose budget was below the sum of demands
+  uint64_t mismatches = 0;
+  AllocResult last;
+
+ private:
+  void edge(const PortSample& s);
+
+  Context& ctx_;
+  AllocInput input_;
+  AllocResult expected_;
+  int stage_ = 0;  // 0 idle, 1 inputs due, 2 result due
+  int64_t compare_at_ = -1;
+};
 
 }  // namespace wk

@@ -1,6 +1,4 @@
 // Load step against the short power limit
-#include <cmath>
-
 #include "core_power.h"
 
 namespace {
@@ -45,26 +43,8 @@ void cap_step(wk::Context& ctx) {
 
   // Settling time: the last sample outside the band ends it
   const double limit = watts_to_units(setup.pl_short_w);
-  auto units = [](uint32_t average) { return average / 256.0; };
-  const double low = limit * (1.0 - band);
-  const double high = limit * (1.0 + band);
-  int64_t last_out = -1;
-  double peak = 0.0;
-  for (const PowerSample& p : monitor.samples) {
-    if (p.cycle < step_cycle) continue;
-    peak = std::max(peak, units(p.power_short));
-    if (units(p.power_short) < low || units(p.power_short) > high) last_out = static_cast<int64_t>(p.cycle);
-  }
-  const PowerSample& final_sample = monitor.samples.back();
-  const double final_error = (units(final_sample.power_short) - limit) / limit * 100.0;
-  const double settle = last_out < 0 ? 0.0 : static_cast<double>(last_out - step_cycle) / window;
-  ctx.info("settled within %.0f%% after %.2f windows (limit %.0f units, final %.1f, %+.2f%%, peak %+.2f%%)",
-           band * 100.0, settle, limit, units(final_sample.power_short), final_error, (peak - limit) / limit * 100.0);
-  ctx.check(last_out != static_cast<int64_t>(final_sample.cycle),
-            "the short-window average %.1f is outside %.0f%% of the limit %.0f at the end of the run",
-            units(final_sample.power_short), band * 100.0, limit);
-  ctx.check(settle <= deadline, "the short-window average took %.2f windows to settle within %.0f%%, allowed %.0f",
-            settle, band * 100.0, deadline);
+  const Settling settled = settling_of(monitor.samples, step_cycle, window, limit, band);
+  report_settling(ctx, settled, limit, band, deadline, true);
 }
 
 const wk::Registrar cap_step_registrar(
