@@ -222,3 +222,87 @@ WK_SCENARIO(damp_reset, "reset with damping pulses running, and an APB read in t
   program_buckets(ctx, 2, 8, 1023, 0xFFFFF, 0xFF);
   ctx.step(300);
 }
+
+WK_SCENARIO(damp_site_mask, "SITE_MASK of a flagged site rewritten while damping pulses run, at edges spread over the "
+            "pulses, with every throttle and DAMP_TIGHT read compared with the damping model", 2000000) {
+  using namespace wk;
+  constexpr int kBlock = 64;
+  ToneSensors sensors;
+  ToneSensors::Tone tone;
+  tone.hz = 25e6;
+  tone.sites = 1u;
+  sensors.tones.push_back(tone);
+  sensors.noise_codes = 0.5;
+  sensors.attach(ctx);
+  FlagWatch flags;
+  flags.attach(ctx);
+  DepthWatch depth;
+  depth.attach(ctx);
+  program_droop_sites(ctx, 4095, 4095);
+  steady_load(ctx, 1.0);
+
+  // Count pulse cycles per domain
+  std::array<uint64_t, kNumDomains> pulses{};
+  ctx.after_edge.push_back([&pulses](const PortSample& s) {
+    for (int c = 0; c < kNumCores; ++c)
+      if (s.core_throttle[c] == 1) ++pulses[domain_of_core(c)];
+  });
+
+  // Flag site 0 with a tone on bin 0
+  LoopSpectrum spectrum;
+  spectrum.block = kBlock;
+  spectrum.f_res = tone.hz;
+  program_loop_spectrum(ctx, spectrum);
+  DetectSetup detect;
+  detect.shift = 0;
+  detect.set_count = 1;
+  detect.clear_count = 1;
+  program_detect(ctx, detect);
+
+  // A normal set that always covers and a tight set that runs dry
+  DampSetup p;
+  p.tight_rate = 2;
+  p.tight_depth = 8;
+  p.length = 6;
+  p.length_spread = 7;
+  p.delay_spread = 15;
+  program_damp(ctx, p);
+  sensors.tones[0].amplitude = 30.0;
+  if (!ctx.wait_until([&]() { return flags.sets > 0; }, 16 * kBlock * 4)) ctx.fail("site 0 was never flagged");
+  ctx.info("site 0 flagged at %lld", static_cast<long long>(flags.rose[0]));
+
+  // Masks written at edges spread over the pulses, each followed by a read of DAMP_TIGHT
+  const uint32_t masks[] = {0x01, 0x06, 0x00, 0xFF, 0x81, 0x06, 0x01, 0x00, 0x18, 0x01};
+  std::uniform_int_distribution<int> gap(20, 400);
+  for (int round = 0; round < 40; ++round) {
+    const uint32_t mask = masks[round % 10];
+    const int64_t when = ctx.dut_cycle() + 3 + gap(ctx.rng);
+    write_at(ctx, when, WK_PCU_SITE_MASK(0), mask);
+    ctx.read(WK_PCU_DAMP_TIGHT);
+    ctx.step(static_cast<uint64_t>(gap(ctx.rng)));
+    ctx.read(WK_PCU_DAMP_TIGHT);
+  }
+
+  // Hold each mask long enough for the pulses of the old one to end, then count pulses per domain
+  const uint32_t held[] = {0x06, 0x01, 0x00};
+  for (const uint32_t mask : held) {
+    ctx.write_ok(WK_PCU_SITE_MASK(0), mask);
+    ctx.expect_read(WK_PCU_DAMP_TIGHT, mask, 0xFF, "DAMP_TIGHT after the mask write");
+    ctx.step(600);
+    pulses.fill(0);
+    ctx.step(2000);
+    std::string line;
+    for (int d = 0; d < kNumDomains; ++d) {
+      if (cores_in_domain(d) == 0) continue;
+      line += " " + std::to_string(pulses[d]);
+      const bool tight = (mask >> d) & 1u;
+      ctx.check(tight ? pulses[d] > 0 : pulses[d] == 0, "mask 0x%02x: domain %d pulsed on %llu core-cycles", mask, d,
+                static_cast<unsigned long long>(pulses[d]));
+    }
+    ctx.info("mask 0x%02x held: pulse core-cycles per domain%s", mask, line.c_str());
+  }
+  ctx.check(flags.clears == 0, "site 0 flag cleared during the run");
+  ctx.check(depth.over == 0, "%llu credits above their depth", static_cast<unsigned long long>(depth.over));
+  sensors.tones[0].amplitude = 0.0;
+  ctx.step(4 * kBlock * 4);
+}
