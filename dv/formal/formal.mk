@@ -9,6 +9,9 @@ FORMAL_SIM := $(BUILD)/formal/sim
 .PHONY: formal formal-proofs formal-sva
 formal: formal-proofs formal-sva
 
+# Keep the simulator builds off the solvers' cores, even under make -j
+.NOTPARALLEL: formal
+
 formal-proofs:
 	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found under dv/formal"; exit 1; }
 	@mkdir -p $(BUILD)/formal
