@@ -8,7 +8,7 @@ GATE_RESET := i_rst_n
 # as boxes. The default build is too large for one proof, so each unit is
 # proved alone and the top with every unit as a box.
 GATE_UNITS := sense droop decim goertzel resdet telem damp cap alloc dvfs regs
-GATE_ITEMS := reduced default_top $(GATE_UNITS:%=default_%)
+GATE_DEFAULT_ITEMS := default_top $(GATE_UNITS:%=default_%)
 GATE_TOP_reduced := $(TOP)
 GATE_PARAMS_reduced := NUM_CORES=4 NUM_SITES=1 NUM_BINS=2
 GATE_TOP_default_top := $(TOP)
@@ -32,11 +32,14 @@ GATE_LIBS := $(GATE_CELL_LIBS) $(GATE_MACRO_LIBS)
 GATE_CELL_MODELS := $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
 
-# Routed netlist of the reduced build from make pnr, and the stages of the
-# synthesis it was placed from
+# Routed netlist of the reduced build from make pnr, the stages of the
+# synthesis it was placed from, and the file list of the sources that layout
+# took, with their parameters
 ROUTED_SIZE ?= cores4_sites1_bins2
-ROUTED_NETLIST ?= $(BUILD)/pnr/$(ROUTED_SIZE)/flow/results/asap7/$(TOP)/base/6_final.v
-ROUTED_STAGES ?= $(BUILD)/pnr/$(ROUTED_SIZE)/synth/stages
+ROUTED_BUILD ?= $(BUILD)/pnr/$(ROUTED_SIZE)
+ROUTED_NETLIST ?= $(ROUTED_BUILD)/flow/results/asap7/$(TOP)/base/6_final.v
+ROUTED_STAGES ?= $(ROUTED_BUILD)/synth/stages
+ROUTED_FILES ?= $(ROUTED_BUILD)/design.f
 ROUTED_KEYS ?=
 
 .PHONY: eqcheck gate eqcheck-reduced eqcheck-routed eqcheck-default
@@ -46,7 +49,7 @@ eqcheck: eqcheck-reduced eqcheck-routed eqcheck-default
 
 eqcheck-reduced: $(GATE_DIR)/reduced/eq/pass
 eqcheck-routed: $(GATE_DIR)/routed/eq/pass
-eqcheck-default: $(GATE_ITEMS:%=$(GATE_DIR)/%/eq/pass)
+eqcheck-default: $(GATE_DEFAULT_ITEMS:%=$(GATE_DIR)/%/eq/pass)
 	@cat $(GATE_DIR)/default_*/eq/summary.txt
 	@awk '{ cells += $$2; seconds += $$4 } END { printf "default: %d cells in %d netlists, %d s\n", cells, NR, seconds }' \
 	  $(GATE_DIR)/default_*/eq/summary.txt
@@ -103,14 +106,22 @@ endef
 $(GATE_DIR)/%/eq/pass: $(GATE_DIR)/%/synth/net.v $(GATE_DIR)/%/ref/ref.v
 	$(call gate_prove,$(@D),$(GATE_DIR)/$*/ref,$<,$(GATE_DIR)/$*/synth/stages,$$(cat $(GATE_DIR)/$*/synth/cells.txt),$(GATE_TOP_$*))
 
+# Write the reference of the routed netlist from the sources that layout took
+$(GATE_DIR)/routed/ref/ref.v: $(wildcard $(ROUTED_FILES))
+	@test -f $(ROUTED_FILES) || { echo "gate: no layout file list at $(ROUTED_FILES)"; exit 1; }
+	@mkdir -p $(@D)
+	@echo "gate: reference of the routed netlist, from $(ROUTED_FILES)"
+	@$(call signoff_ref,$(@D),$(ROUTED_FILES),$(TOP),,$(GATE_MACRO_LIBS),$(GATE_MACROS),$(GATE_MACRO_MODELS),) \
+	  || { tail -20 $(@D)/ref.log; echo "gate: reference of the routed netlist FAILED"; exit 1; }
+
 # Prove the routed netlist of the reduced build
-$(GATE_DIR)/routed/eq/pass: $(GATE_DIR)/reduced/ref/ref.v $(wildcard $(ROUTED_NETLIST))
+$(GATE_DIR)/routed/eq/pass: $(GATE_DIR)/routed/ref/ref.v $(wildcard $(ROUTED_NETLIST))
 	@test -f $(ROUTED_NETLIST) || { echo "gate: no routed netlist at $(ROUTED_NETLIST)"; exit 1; }
 	@test -d $(ROUTED_STAGES) || { echo "gate: no synthesis stages at $(ROUTED_STAGES)"; exit 1; }
 	@mkdir -p $(@D)
 	@$(call signoff_count,$(@D),$(ROUTED_NETLIST),$(TOP),$(GATE_LIBS)) > $(GATE_DIR)/routed/counts.txt 2>&1 \
 	  || { tail $(GATE_DIR)/routed/counts.txt; exit 1; }
-	$(call gate_prove,$(@D),$(GATE_DIR)/reduced/ref,$(ROUTED_NETLIST),$(ROUTED_STAGES),$$(awk '/ cells$$/ { print $$1; exit }' $(GATE_DIR)/routed/counts.txt),$(TOP),$(ROUTED_KEYS))
+	$(call gate_prove,$(@D),$(GATE_DIR)/routed/ref,$(ROUTED_NETLIST),$(ROUTED_STAGES),$$(awk '/ cells$$/ { print $$1; exit }' $(GATE_DIR)/routed/counts.txt),$(TOP),$(ROUTED_KEYS))
 
 # Run the top-level test on the synthesized netlist of the reduced build
 gate: $(GATE_DIR)/reduced/synth/net.v
