@@ -123,13 +123,24 @@ $(GATE_DIR)/routed/eq/pass: $(GATE_DIR)/routed/ref/ref.v $(wildcard $(ROUTED_NET
 	  || { tail $(GATE_DIR)/routed/counts.txt; exit 1; }
 	$(call gate_prove,$(@D),$(GATE_DIR)/routed/ref,$(ROUTED_NETLIST),$(ROUTED_STAGES),$$(awk '/ cells$$/ { print $$1; exit }' $(GATE_DIR)/routed/counts.txt),$(TOP),$(ROUTED_KEYS))
 
-# Run the top-level test on the synthesized netlist of the reduced build
+# Run the top-level test on a netlist: folder, netlist
+define gate_sim
+	@mkdir -p $1
+	@printf '%s\n' $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $2 $(ROOT)/dv/gate/tb_gate.sv > $1/files.f
+	@echo "gate: simulate $2 from unknown state"
+	@$(call signoff_gate_sim,$1,$1/files.f,tb_gate) \
+	  || { grep -E 'gate:|rror' $1/sim.log | tail -20; echo "gate: FAILED"; exit 1; }
+	@grep '^gate:' $1/sim.log
+	@grep -q '^gate: PASS' $1/sim.log || { echo "gate: FAILED, no pass line"; exit 1; }
+endef
+
+.PHONY: gate-routed
+
+# Synthesized netlist of the reduced build
 gate: $(GATE_DIR)/reduced/synth/net.v
-	@mkdir -p $(GATE_DIR)/sim
-	@printf '%s\n' $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) $< $(ROOT)/dv/gate/tb_gate.sv \
-	  > $(GATE_DIR)/sim/files.f
-	@echo "gate: simulate the reduced build's netlist from unknown state"
-	@$(call signoff_gate_sim,$(GATE_DIR)/sim,$(GATE_DIR)/sim/files.f,tb_gate) \
-	  || { grep -E 'gate:|rror' $(GATE_DIR)/sim/sim.log | tail -20; echo "gate: FAILED"; exit 1; }
-	@grep '^gate:' $(GATE_DIR)/sim/sim.log
-	@grep -q '^gate: PASS' $(GATE_DIR)/sim/sim.log || { echo "gate: FAILED, no pass line"; exit 1; }
+	$(call gate_sim,$(GATE_DIR)/sim,$<)
+
+# Routed netlist of the reduced build, which has the same ports
+gate-routed:
+	@test -f $(ROUTED_NETLIST) || { echo "gate: no routed netlist at $(ROUTED_NETLIST)"; exit 1; }
+	$(call gate_sim,$(GATE_DIR)/sim_routed,$(ROUTED_NETLIST))
