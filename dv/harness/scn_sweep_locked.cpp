@@ -56,7 +56,7 @@ uint32_t other_value(const Settings& s, int reg) {
   Settings o = s;
   o.site = (s.site + 1) % kNumSites;
   o.bin = (s.bin + 1) % kNumBins;
-  o.dwell = (s.dwell + 3) & 0xFF;
+  o.dwell = s.dwell > 1 ? 1 : s.dwell + 3;
   switch (reg) {
     case 0: return o.ctrl();
     case 1: return (s.start ^ 0x123456u) & kWordMask;
@@ -116,12 +116,14 @@ void sweep(Context& ctx, const Boundaries& boundaries, const Settings& s, uint32
   // Every register right after the start
   write_all_refused(ctx, s, "after the start");
 
-  // One register at every boundary edge of the sweep, in turn
+  // With a dwell above 1, SWEEP_CTRL with dwell 1 at the boundary where each step's first block starts, where
+  // the new dwell would end the step early, and the other registers in turn at the boundaries between
   int refused = 0, placed = 0;
   for (int64_t n = 0; n <= blocks + 1; ++n) {
     const int64_t when = b0 + n * kBlockCycles;
     if (ctx.dut_cycle() > when - 2) continue;
-    const int reg = static_cast<int>(n % 4);
+    const bool step_start = dwell > 1 && n >= 1 && (n - 1) % static_cast<int64_t>(dwell) == 0;
+    const int reg = step_start ? 0 : static_cast<int>(dwell > 1 ? 1 + n % 3 : n % 4);
     ++placed;
     if (write_error_at(ctx, when, reg, s)) ++refused;
     else ctx.check(false, "%s written at boundary B(%lld) completed without PSLVERR", kNames[reg], static_cast<long long>(n));
