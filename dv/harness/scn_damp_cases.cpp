@@ -271,6 +271,9 @@ WK_SCENARIO(damp_site_mask, "SITE_MASK of a flagged site rewritten while damping
   if (!ctx.wait_until([&]() { return flags.sets > 0; }, 16 * kBlock * 4)) ctx.fail("site 0 was never flagged");
   ctx.info("site 0 flagged at %lld", static_cast<long long>(flags.rose[0]));
 
+  // Only site 0 selects domains, so that no other site can tighten one
+  for (int site = 1; site < kNumSites; ++site) ctx.write_ok(WK_PCU_SITE_MASK(site), 0);
+
   // Masks written at edges spread over the pulses, each followed by a read of DAMP_TIGHT
   const uint32_t masks[] = {0x01, 0x06, 0x00, 0xFF, 0x81, 0x06, 0x01, 0x00, 0x18, 0x01};
   std::uniform_int_distribution<int> gap(20, 400);
@@ -301,7 +304,11 @@ WK_SCENARIO(damp_site_mask, "SITE_MASK of a flagged site rewritten while damping
     }
     ctx.info("mask 0x%02x held: pulse core-cycles per domain%s", mask, line.c_str());
   }
-  ctx.check(flags.clears == 0, "site 0 flag cleared during the run");
+  for (int site = 0; site < kNumSites; ++site)
+    if (flags.rose[site] >= 0 || flags.fell[site] >= 0)
+      ctx.info("site %d flag last rose at %lld, last fell at %lld", site, static_cast<long long>(flags.rose[site]),
+               static_cast<long long>(flags.fell[site]));
+  ctx.check(flags.fell[0] < 0, "site 0 flag cleared at %lld", static_cast<long long>(flags.fell[0]));
   ctx.check(depth.over == 0, "%llu credits above their depth", static_cast<unsigned long long>(depth.over));
   sensors.tones[0].amplitude = 0.0;
   ctx.step(4 * kBlock * 4);
