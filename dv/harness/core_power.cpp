@@ -273,6 +273,7 @@ void PassCheck::edge(const PortSample& s) {
     stage_ = 0;
     ++passes;
     if (expected_.scaled) ++scaled;
+    for (int c = 0; c < kNumCores; ++c) boosts += expected_.boost_ack[c];
     int wrong = 0;
     for (int c = 0; c < kNumCores; ++c) {
       if (s.core_grant[c] == expected_.grant[c] && s.core_boost_ack[c] == expected_.boost_ack[c]) continue;

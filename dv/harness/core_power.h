@@ -188,6 +188,7 @@ class PassCheck {
   uint64_t passes = 0;
   uint64_t scaled = 0;
   uint64_t binding = 0;  // passes whose budget was below the sum of demands
+  uint64_t boosts = 0;   // boosts admitted over every pass compared
   uint64_t mismatches = 0;
   AllocResult last;
 

@@ -113,10 +113,10 @@ void cap_step_mixed(Context& ctx) {
              sum / static_cast<uint32_t>(cores_in_domain(d)));
   }
   ctx.info("%llu passes equal to the reference allocation of their inputs, %llu of them with the budget below the "
-           "demand, %llu scaled, %llu differ",
+           "demand, %llu scaled, %llu boosts admitted, %llu passes differ",
            static_cast<unsigned long long>(passes.passes - passes.mismatches),
            static_cast<unsigned long long>(passes.binding), static_cast<unsigned long long>(passes.scaled),
-           static_cast<unsigned long long>(passes.mismatches));
+           static_cast<unsigned long long>(passes.boosts), static_cast<unsigned long long>(passes.mismatches));
   ctx.check(passes.passes > 0, "no allocation pass was compared");
   ctx.check(passes.binding > 0, "the budget never fell below the demand, so the weighted fill was not exercised");
 
