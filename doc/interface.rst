@@ -1519,13 +1519,39 @@ queue is not empty (as it was before the edge), the oldest copy writes its
 next word, starting with word 0, and a copy leaves the queue at the edge that
 writes its last word. A copy queued at edge ``T`` therefore writes its first
 word at ``T + 1`` at the earliest. A word takes the averages as they are in
-the cycle before the edge that writes it. A site's averages change only when
-the results of a new block arrive. When set pulses meet no other waiting
-events, the last copy they queue ends within ``NUM_SITES * W + 2`` edges of
-the edge that takes the pulses (130 at 16 sites of 16 bins), well inside the
-shortest block, so each snapshot then holds the averages of the block that set
-the flag. Other events ahead of them in the arbiter delay the copies by up to
-one edge each.
+the cycle before the edge that writes it. Snapshot reads never hold a copy
+back.
+
+Every snapshot holds the averages of the round that raised its set event, at
+every supported size and whatever the other sources, the log and the APB do.
+The copies of a round always end before the next round moves an average. Let
+``H`` be the edge at which the set events of a round enter their holding
+registers, the edge of cycle ``w + 5 + NUM_BINS`` (see `Flags`_).
+
+- Consecutive blocks end at least ``N * R`` cycles apart, with ``N`` and ``R``
+  of the later block, which is at least 256 cycles. No average of the next
+  round moves before edge ``H + 256 - 3 - 2 * NUM_BINS``, which is ``H + 221``
+  at 16 bins, and a word written at that edge still takes the old averages.
+- The copies of earlier rounds have ended by ``H``, so the copy queue is empty
+  there.
+- The arbiter takes each of the other ``2S + 20`` sources at most once before
+  it takes the last ``RES_SET`` entry of the round, because its pointer
+  reaches every held ``RES_SET`` source before it comes back to a source it
+  has passed.
+- A ``LOG_DATA_LO`` read holds the move register at one edge, and such reads
+  are at least three edges apart, so the move register passes an entry on at
+  two of any three edges at least. An entry that reaches a full log is
+  dropped and queues no copy.
+- A copy word is written at every edge while a copy is queued.
+
+The last copy of a round therefore ends by edge ``H + D`` with
+
+``D = max(3 * S + 33 + S * W, ceil((9 * S + 63) / 2) + W)``
+
+which is 209 edges at 16 sites of 16 bins, 12 edges before the first average
+can move, and less than ``253 - 2 * NUM_BINS`` at every supported size. The
+first term is the last copy when all ``S`` set events wait behind every other
+source, and the second the copy of the last ``RES_SET`` entry taken.
 
 A slot stays reserved after the entry that names it leaves the log. You
 release it by writing its number to ``SNAP_RELEASE``. The write is legal only

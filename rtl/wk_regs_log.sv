@@ -364,6 +364,33 @@ module wk_regs_log
   endproperty
   a_wait_snapshot :
   assert property (p_wait_snapshot);
+
+  // Keep each site's averages as they stood at its last set event
+  log_power_t [NUM_SITES*NUM_BINS-1:0] set_avg_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int site = 0; site < NUM_SITES; site++) begin
+      if (i_res_set[site]) begin
+        set_avg_r[site*NUM_BINS+:NUM_BINS] <= i_avg[site*NUM_BINS+:NUM_BINS];
+      end
+    end
+  end
+
+  // A copy word reads the averages of the round that raised its set event
+  property p_snapshot_round;
+    @(posedge i_clk) disable iff (!i_rst_n) u_snapshot.copy_write |->
+      i_avg[u_snapshot.copy_site*NUM_BINS+:NUM_BINS] ==
+      set_avg_r[u_snapshot.copy_site*NUM_BINS+:NUM_BINS];
+  endproperty
+  a_snapshot_round :
+  assert property (p_snapshot_round);
+
+  // Every copy of a round ends before the next round's set events
+  property p_copy_before_round;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_res_set != '0) |-> !copy_busy;
+  endproperty
+  a_copy_before_round :
+  assert property (p_copy_before_round);
 `endif
 
 endmodule
