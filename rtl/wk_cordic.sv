@@ -147,9 +147,26 @@ module wk_cordic
       x_shift[LOW_W-1:0] ^ {LOW_W{!turn_r[stage][TURN_Y_LOW]}}
     };
 
+    // Add each half on its own and pick the upper sum by the lower carry. A
+    // single carry chain over the whole word was the slowest path of the design.
+    logic [LOW_W:0] x_low;
+    logic [LOW_W:0] y_low;
+    logic [HIGH_W-1:0] x_high_carry;
+    logic [HIGH_W-1:0] x_high_plain;
+    logic [HIGH_W-1:0] y_high_carry;
+    logic [HIGH_W-1:0] y_high_plain;
+    assign x_low = {1'b0, x_r[stage][LOW_W-1:0]} + {1'b0, x_operand[LOW_W-1:0]} +
+        (LOW_W + 1)'(turn_r[stage][TURN_X_LOW]);
+    assign y_low = {1'b0, y_r[stage][LOW_W-1:0]} + {1'b0, y_operand[LOW_W-1:0]} +
+        (LOW_W + 1)'(!turn_r[stage][TURN_Y_LOW]);
+    assign x_high_plain = x_r[stage][DATA_W-1:LOW_W] + x_operand[DATA_W-1:LOW_W];
+    assign x_high_carry = x_r[stage][DATA_W-1:LOW_W] + x_operand[DATA_W-1:LOW_W] + HIGH_W'(1);
+    assign y_high_plain = y_r[stage][DATA_W-1:LOW_W] + y_operand[DATA_W-1:LOW_W];
+    assign y_high_carry = y_r[stage][DATA_W-1:LOW_W] + y_operand[DATA_W-1:LOW_W] + HIGH_W'(1);
+
     always_ff @(posedge i_clk) begin
-      x_r[stage+1] <= x_r[stage] + x_operand + DATA_W'(turn_r[stage][TURN_X_LOW]);
-      y_r[stage+1] <= y_r[stage] + y_operand + DATA_W'(!turn_r[stage][TURN_Y_LOW]);
+      x_r[stage+1] <= {x_low[LOW_W] ? x_high_carry : x_high_plain, x_low[LOW_W-1:0]};
+      y_r[stage+1] <= {y_low[LOW_W] ? y_high_carry : y_high_plain, y_low[LOW_W-1:0]};
       use_sine_r[stage+1] <= use_sine_r[stage];
       negate_r[stage+1] <= negate_r[stage];
     end
