@@ -56,16 +56,16 @@ module wk_telem
   logic                                                 trip_nxt;
   logic                                                 therm_event_r;
 
-  // Weigh the event counts of one core by shift and add
+  // Weigh the event counts of one core and add the four classes as a tree. The
+  // counts come from the input port late in the cycle, so a chain of adds is too slow.
   function automatic current_t estimate(input core_events_t events,
                                         input logic [NUM_EVENTS-1:0][EVENT_WEIGHT_W-1:0] weight);
-    current_t sum;
-    sum = '0;
+    current_t product[NUM_EVENTS];
     for (int k = 0; k < NUM_EVENTS; k++) begin
-      if (events[k][0]) sum = sum + CURRENT_W'(weight[k]);
-      if (events[k][1]) sum = sum + (CURRENT_W'(weight[k]) << 1);
+      product[k] = (events[k][0] ? CURRENT_W'(weight[k]) : '0) +
+          (events[k][1] ? (CURRENT_W'(weight[k]) << 1) : '0);
     end
-    return sum;
+    return (product[0] + product[1]) + (product[2] + product[3]);
   endfunction
 
   // Find the first core of a domain
