@@ -212,6 +212,16 @@ module wk_sweep
   a_site_in_range :
   assert property (@(posedge i_clk) !i_rst_n || !o_active ||
       ((32'(i_cfg.site) < NUM_SITES) && (32'(i_cfg.bin) < NUM_BINS)));
+
+  // A running step with no block count is the last step
+  a_counting_or_done :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_RUN) || apply_pending_r ||
+      (block_counts_r && (blocks_left_r != '0)) || (steps_left_r == '0));
+
+  // The registered dwell test matches the settings during a sweep
+  a_dwell_copy :
+  assert property (@(posedge i_clk) !i_rst_n || !o_active ||
+      (dwell_one_r == (dwell == dwell_t'(1))));
 `endif
 
 endmodule
