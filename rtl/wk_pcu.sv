@@ -610,6 +610,15 @@ module wk_pcu
   endproperty
   a_outputs_known :
   assert property (p_outputs_known);
+
+  // Sweep settings hold while a sweep runs
+  property p_sweep_cfg_hold;
+    @(posedge i_clk) disable iff (!i_rst_n) sweep_active |-> $stable(
+        sweep_cfg
+    );
+  endproperty
+  a_sweep_cfg_hold :
+  assert property (p_sweep_cfg_hold);
 `endif
 
 endmodule
