@@ -64,9 +64,10 @@ SIM_OPT_SLOW ?= -O0
 SIM_OPT_GLOBAL ?= -O1
 SIM_OPT_HARNESS ?= -Os
 
-# Headers that the harness files read, compiled once per build. Parsing them was
-# most of each harness file's compile time. A renamed harness header must be
-# renamed here too.
+# Library headers that the harness files read, compiled once per build. Parsing
+# them was most of each harness file's compile time. The harness's own headers
+# stay out, because one edited while a build runs no longer matches its copy in
+# the precompiled header and the build stops on redefinitions.
 define SIM_HARNESS_PCH
 #include <algorithm>
 #include <array>
@@ -82,8 +83,6 @@ define SIM_HARNESS_PCH
 
 #include "verilated.h"
 #include "V$(TOP).h"
-#include "scenario_util.h"
-#include "core_power.h"
 endef
 
 # Settings read after Verilator's own makefile
