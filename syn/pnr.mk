@@ -97,7 +97,7 @@ define pnr_check
 	done; \
 	status=0; \
 	for pid in $$pids; do wait $$pid || status=1; done; \
-	test $$status = 0 || { tail -5 $2/check.log $2/timing_*.log; echo "pnr: $1 check or timing FAILED"; exit 1; }
+	test $$status = 0 || { tail -n 5 $2/check.log $2/timing_*.log; echo "pnr: $1 check or timing FAILED"; exit 1; }
 	@{ sed 's/^/synthesis: /' $2/synth/summary.txt; \
 	  awk -v size="$1" -v params="$(PNR_PARAMS_$1)" -v synth_seconds="$$(cat $2/synth/seconds)" \
 	    -v seconds="$$(cat $2/flow_seconds)" \

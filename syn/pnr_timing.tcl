@@ -23,13 +23,14 @@ report_tns -min -digits 1
 # Show the port paths apart. The ports are timed against the clock at i_clk,
 # while the registers see it only after the tree's insertion delay.
 report_clock_latency -digits 1
-foreach {label delay from_to} {
-  "setup from inputs" max {-from [all_inputs]}
-  "setup to outputs" max {-to [all_outputs]}
-  "hold from inputs" min {-from [all_inputs]}
-  "hold to outputs" min {-to [all_outputs]}
+foreach {label delay side} {
+  "setup from inputs" max from
+  "setup to outputs" max to
+  "hold from inputs" min from
+  "hold to outputs" min to
 } {
-  set path [lindex [find_timing_paths -path_delay $delay {*}[subst $from_to]] 0]
+  set ports [expr {$side eq "from" ? [all_inputs] : [all_outputs]}]
+  set path [lindex [find_timing_paths -path_delay $delay -$side $ports] 0]
   if {$path eq ""} {
     puts "ports: $label none"
   } else {
