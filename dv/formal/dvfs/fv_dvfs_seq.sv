@@ -191,6 +191,96 @@ module fv_dvfs_seq
 `ifdef PLANT_CHECK
   // Keep every frequency in force supported by the voltage in force
   assert property (@(posedge i_clk) first_r || plant_safe);
+
+  // Codes that the plant holds or may still apply, oldest command last
+  vid_t   [QUEUE_DEPTH:0] vid_reach;
+  ratio_t [QUEUE_DEPTH:0] ratio_reach;
+  logic   [QUEUE_DEPTH:0] vid_live;
+  logic   [QUEUE_DEPTH:0] ratio_live;
+  logic                   pairs_safe;
+  logic                   vr_offer_safe;
+  logic                   cg_offer_safe;
+  logic                   ratios_known;
+  logic                   vids_known;
+  logic                   vr_tail_awaited;
+  logic                   cg_tail_awaited;
+
+  always_comb begin
+    vid_reach[0] = plant_vid_r;
+    ratio_reach[0] = plant_ratio_r;
+    vid_live[0] = 1'b1;
+    ratio_live[0] = 1'b1;
+    for (int slot = 0; slot < QUEUE_DEPTH; slot++) begin
+      vid_reach[slot+1] = vr_queue_r[slot];
+      ratio_reach[slot+1] = cg_queue_r[slot];
+      vid_live[slot+1] = (32'(vr_count_r) > slot);
+      ratio_live[slot+1] = (32'(cg_count_r) > slot);
+    end
+  end
+
+  // Check every pair of reachable codes, and each command on offer against them
+  always_comb begin
+    pairs_safe = 1'b1;
+    vr_offer_safe = 1'b1;
+    cg_offer_safe = 1'b1;
+    ratios_known = 1'b1;
+    vids_known = 1'b1;
+    for (int v = 0; v <= QUEUE_DEPTH; v++) begin
+      for (int r = 0; r <= QUEUE_DEPTH; r++) begin
+        if (vid_live[v] && ratio_live[r] && !vf_supports(i_vf, vid_reach[v], ratio_reach[r])) begin
+          pairs_safe = 1'b0;
+        end
+      end
+      if (ratio_live[v] && !vf_supports(i_vf, vr_cmd_vid, ratio_reach[v])) vr_offer_safe = 1'b0;
+      if (vid_live[v] && !vf_supports(i_vf, vid_reach[v], cg_cmd_ratio)) cg_offer_safe = 1'b0;
+      if (ratio_live[v] && ratio_reach[v] > u_seq.ratio_r) ratios_known = 1'b0;
+      if (vid_live[v] && vid_reach[v] < u_seq.vid_r) vids_known = 1'b0;
+    end
+  end
+
+  // The awaited command is the newest one the responder owes
+  assign vr_tail_awaited = (vr_count_r != 2'd0) && (vr_queue_r[vr_count_r-2'd1] == u_seq.vr_vid_r);
+  assign cg_tail_awaited = (cg_count_r != 2'd0) && (cg_queue_r[cg_count_r-2'd1] == u_seq.cg_ratio_r);
+
+  // Invariants that carry the plant rule through k-induction
+  a_vr_owed_count :
+  assert property (@(posedge i_clk) first_r || !i_rst_n ||
+      ((u_seq.vr_owed_r == 4'(vr_count_r)) && (vr_count_r <= 2'(QUEUE_DEPTH))));
+
+  a_cg_owed_count :
+  assert property (@(posedge i_clk) first_r || !i_rst_n ||
+      ((u_seq.cg_owed_r == 4'(cg_count_r)) && (cg_count_r <= 2'(QUEUE_DEPTH))));
+
+  a_vr_awaited :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.vr_wait_r || vr_tail_awaited);
+
+  a_cg_awaited :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.cg_wait_r || cg_tail_awaited);
+
+  a_failed_on_offer :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.offer_failed_r || vr_cmd_valid ||
+      cg_cmd_valid);
+
+  a_offer_failed :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.offer_failed_r || u_seq.fault_r ||
+      (!u_seq.v_known_r && !u_seq.f_known_r));
+
+  a_pairs_safe :
+  assert property (@(posedge i_clk) first_r || pairs_safe);
+
+  a_vr_offer_safe :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !vr_cmd_valid || vr_offer_safe);
+
+  a_cg_offer_safe :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !cg_cmd_valid || cg_offer_safe);
+
+  a_ratios_known :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.f_known_r || u_seq.fault_r ||
+      u_seq.cg_live || ratios_known);
+
+  a_vids_known :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.v_known_r || u_seq.fault_r ||
+      u_seq.vr_live || vids_known);
 `endif
 
 endmodule

@@ -1,6 +1,8 @@
-# One DVFS sequencer with free responders that follow the port rules.
+# One DVFS sequencer with free responders that follow the port rules and owe at most two answers each.
 # prove: k-induction over the sequencer's own assertions, any ordered VF table.
-# plant: the frequency in force is supported by the voltage in force, bounded to 20 cycles.
+# plant: k-induction that the frequency in force is supported by the voltage in force, with the
+# table held, carried by invariants in fv_dvfs_seq.sv that tie the codes the plant may still apply
+# to the owed counts, the awaited commands and the known codes.
 # Run from the repository root.
 [tasks]
 prove
@@ -9,15 +11,15 @@ plant
 [options]
 prove: mode prove
 prove: depth 4
-plant: mode bmc
-plant: depth 20
+plant: mode prove
+plant: depth 4
 
 [engines]
 smtbmc bitwuzla
 
 [script]
 prove: read_slang -U SYNTHESIS -D FORMAL --top fv_dvfs_seq wk_pkg.sv wk_dvfs_seq.sv fv_dvfs_seq.sv
-plant: read_slang -D FORMAL -D PLANT_CHECK --top fv_dvfs_seq wk_pkg.sv wk_dvfs_seq.sv fv_dvfs_seq.sv
+plant: read_slang -U SYNTHESIS -D FORMAL -D PLANT_CHECK --top fv_dvfs_seq wk_pkg.sv wk_dvfs_seq.sv fv_dvfs_seq.sv
 prep -top fv_dvfs_seq
 
 [files]
