@@ -864,6 +864,7 @@ void Model::step_loop(const PortSample& s) {
     if (loop_thermal_now_) events.push_back({LogRef::source_thermal(), 9, 0, loop_thermal_data_});
     log_irq = log_.edge(timestamp_, events, log_pop_now_,
                         [&averages](int site, int bin) { return averages[site * kNumBins + bin]; });
+    for (const std::string& text : log_.take_messages()) error(s.cycle, "log: " + text);
     irq_events_ |= log_irq;
   }
   log_pop_now_ = false;
