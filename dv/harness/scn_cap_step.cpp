@@ -29,6 +29,10 @@ void cap_step(wk::Context& ctx) {
   open_loop.pl_short_w = 0.0;
   power_bring_up(ctx, open_loop);
 
+  // Every pass against the reference allocation, with the reset minimums and weights
+  PassCheck passes(ctx);
+  passes.armed = true;
+
   // Settle on the low load with the limiter off. Its integrator then follows the ceiling, as it would
   // in a long steady state below the limit, and the limiter is enabled at the strobe of the step.
   PowerMonitor monitor(ctx, setup);
@@ -40,6 +44,12 @@ void cap_step(wk::Context& ctx) {
   cores.set_load(load_to);
   ctx.info("load step to %.2f, short limiter on", load_to);
   monitor.run(static_cast<uint64_t>(after * window), window / static_cast<uint64_t>(reports));
+
+  ctx.info("%llu passes equal to the reference allocation of their inputs, %llu of them with the budget below the "
+           "demand, %llu passes differ",
+           static_cast<unsigned long long>(passes.passes - passes.mismatches),
+           static_cast<unsigned long long>(passes.binding), static_cast<unsigned long long>(passes.mismatches));
+  ctx.check(passes.passes > 0, "no allocation pass was compared");
 
   // Settling time: the last sample outside the band ends it
   const double limit = watts_to_units(setup.pl_short_w);
