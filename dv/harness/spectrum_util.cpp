@@ -60,7 +60,7 @@ double spectrum_ref_wide_word(const double* cal, size_t count, int block_log) {
 }
 
 void SpectrumTap::attach(Context& ctx) {
-  ctx.after_edge.push_back([this](const PortSample& s) {
+  ctx.after_edge.push_back([this, &ctx](const PortSample& s) {
     // Calibration from completed SITE_CAL writes
     if (s.psel && !s.penable && s.pwrite) {
       write_setup_ = true;
@@ -89,7 +89,7 @@ void SpectrumTap::attach(Context& ctx) {
       ring_[site][slot] = held_[site];
     }
     ++count_;
-    newest_ = static_cast<int64_t>(s.cycle);
+    newest_ = ctx.dut_cycle();
   });
 }
 
