@@ -1,4 +1,4 @@
-// Snapshot slots: every slot taken with the log unread, no-snapshot entries, release order
+// Snapshot slots, release order and copy timing
 #include <functional>
 #include <map>
 #include <set>
