@@ -218,6 +218,10 @@ module wk_resdet_lane
 
   assign pass_gap = gap_t'(avg_r[pass_bin_r] >>> AVG_FRAC) - gap_t'(wide_avg_r >>> AVG_FRAC);
 
+  // Count a bin at or below the floor toward a clear and never toward a set
+  logic pass_loud;
+  assign pass_loud = gap_t'(avg_r[pass_bin_r] >>> AVG_FRAC) > gap_t'(i_round_cfg.floor);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       check_valid_r <= 1'b0;
@@ -230,8 +234,8 @@ module wk_resdet_lane
 
   always_ff @(posedge i_clk) begin
     check_bin_r      <= pass_bin_r;
-    check_above_r    <= pass_gap > gap_t'(i_round_cfg.set_thresh);
-    check_below_r    <= pass_gap < gap_t'(i_round_cfg.clear_thresh);
+    check_above_r    <= (pass_gap > gap_t'(i_round_cfg.set_thresh)) && pass_loud;
+    check_below_r    <= (pass_gap < gap_t'(i_round_cfg.clear_thresh)) || !pass_loud;
     check_taken_r    <= taken_round_r[pass_bin_r];
     check_restart_r  <= restart_round_r[pass_bin_r];
     check_disabled_r <= wide_ok_r && !ok_round_r[pass_bin_r];

@@ -13,6 +13,7 @@ package wk_resdet_pkg;
     logic [PERSIST_W-1:0]    set_count;
     log_power_t              clear_thresh;
     logic [PERSIST_W-1:0]    clear_count;
+    log_power_t              floor;
   } resdet_cfg_t;
 
   // Sweep settings
