@@ -592,7 +592,9 @@ counts of cycle ``w``. The difference
 ``D = floor(A_bin / 128) - floor(A_wide / 128)``
 
 is formed to 17 bits from the bin's average and the site's wideband average,
-both after this round's updates. With ``SET_LIMIT = max(SET_COUNT, 1)`` and
+both after this round's updates. The bin is above the floor when its own
+average word ``floor(A_bin / 128)`` is greater than ``FLOOR`` (``RES_FLOOR``).
+With ``SET_LIMIT = max(SET_COUNT, 1)`` and
 ``CLEAR_LIMIT = max(CLEAR_COUNT, 1)``, the first of these rules that applies
 decides:
 
@@ -605,16 +607,26 @@ decides:
    average stops.
 4. The bin's result of the round was taken. If it restarted the average, the
    flag and ``C`` are cleared first. Then, while the flag is clear, ``C``
-   increments when ``D > SET_THRESH`` and is cleared otherwise, and when ``C``
-   reaches ``SET_LIMIT`` the flag sets and ``C`` is cleared. While the flag is
-   set, ``C`` increments when ``D < CLEAR_THRESH`` and is cleared otherwise,
-   and when ``C`` reaches ``CLEAR_LIMIT`` the flag clears and ``C`` is cleared.
+   increments when ``D > SET_THRESH`` and the bin is above the floor, and is
+   cleared otherwise, and when ``C`` reaches ``SET_LIMIT`` the flag sets and
+   ``C`` is cleared. While the flag is set, ``C`` increments when
+   ``D < CLEAR_THRESH`` or the bin is not above the floor, and is cleared
+   otherwise, and when ``C`` reaches ``CLEAR_LIMIT`` the flag clears and ``C``
+   is cleared.
 5. Otherwise nothing changes.
 
 Both comparisons are strict, and the thresholds are signed power words. With
 ``CLEAR_THRESH`` below ``SET_THRESH`` the gap between them is the hysteresis.
 The rules hold for any setting, including a clear threshold above the set
 threshold.
+
+The thresholds are relative to the wideband power, so on a quiet sensor a bin
+can stand above a wideband power that is itself only quantization residue,
+for example the remains of a tone that the decimator folds away. The floor
+keeps such a bin from flagging and clears it once a resonance has died down.
+Its reset value, 2,560 (30.1 dB), is the bin word of a tone of two calibrated
+LSBs at the sensor input (amplitude 64 in ``x``). Writing 0x8000 leaves only
+a power of 0 below the floor.
 
 At the edge of cycle ``w + 4 + NUM_BINS`` each site flag takes the OR of its
 bin flags. A site flag that rises there gives a one-cycle set event in cycle
@@ -698,6 +710,12 @@ Requests that meet
    * - A bin's word changes while its flag is set
      - The first result of the new word clears the flag (rule 4), which can
        give a clear event for the site.
+   * - A write to ``SWEEP_CTRL``, ``SWEEP_START``, ``SWEEP_STEP`` or
+       ``SWEEP_COUNT`` as a sweep ends
+     - The write completes with ``PSLVERR`` when ``SWEEP_CMD`` reads 1 in its
+       setup cycle. The first write accepted is therefore one set up in cycle
+       ``w + 2`` of the round that ends the sweep, which completes at the edge
+       of cycle ``w + 3``.
 
 Damping
 -------
@@ -1951,8 +1969,8 @@ not have are unmapped.
 Detection region, 0x4000
 ^^^^^^^^^^^^^^^^^^^^^^^^
 
-Bin ``b`` of site ``s`` is entry ``i = 16 s + b``. Thresholds are signed power
-words.
+Bin ``b`` of site ``s`` is entry ``i = 16 s + b``. Thresholds and the floor
+are signed power words.
 
 .. list-table::
    :header-rows: 1
@@ -2007,6 +2025,10 @@ words.
      - ``SWEEP_PEAK_POWER``
      - RO
      - [15:0] power of the peak, 0x8000
+   * - 0x02C
+     - ``RES_FLOOR``
+     - RW
+     - [15:0] ``FLOOR`` 0x0A00
    * - 0x100 + 4 s
      - ``RES_BIN_FLAGS``
      - RO

@@ -42,6 +42,7 @@ module wk_regs_detect
   localparam logic [11:0] REG_SWEEP_CMD = 12'h020;
   localparam logic [11:0] REG_SWEEP_PEAK_WORD = 12'h024;
   localparam logic [11:0] REG_SWEEP_PEAK_POWER = 12'h028;
+  localparam logic [11:0] REG_RES_FLOOR = 12'h02C;
   localparam logic [3:0] PAGE_BIN_FLAGS = 4'h1;
   localparam logic [1:0] QUARTER_AVG = 2'b01;
 
@@ -58,7 +59,8 @@ module wk_regs_detect
       set_thresh: log_power_t'(32767),
       set_count: PERSIST_W'(4),
       clear_thresh: log_power_t'(-32768),
-      clear_count: PERSIST_W'(4)
+      clear_count: PERSIST_W'(4),
+      floor: log_power_t'(2560)
   };
   localparam sweep_cfg_t SWEEP_RESET = '{
       site: '0,
@@ -82,6 +84,7 @@ module wk_regs_detect
     DETECT_SWEEP_CMD,
     DETECT_PEAK_WORD,
     DETECT_PEAK_POWER,
+    DETECT_FLOOR,
     DETECT_BIN_FLAGS,
     DETECT_AVG
   } detect_reg_e;
@@ -133,6 +136,7 @@ module wk_regs_detect
         REG_SWEEP_CMD:        reg_sel = DETECT_SWEEP_CMD;
         REG_SWEEP_PEAK_WORD:  reg_sel = DETECT_PEAK_WORD;
         REG_SWEEP_PEAK_POWER: reg_sel = DETECT_PEAK_POWER;
+        REG_RES_FLOOR:        reg_sel = DETECT_FLOOR;
         default:              reg_sel = DETECT_NONE;
       endcase
     end
@@ -188,6 +192,7 @@ module wk_regs_detect
       DETECT_SWEEP_CMD: rd_value[0] = busy_r;
       DETECT_PEAK_WORD: rd_value[FREQ_WORD_W-1:0] = i_sweep_peak_word;
       DETECT_PEAK_POWER: rd_value[LOG_POWER_W-1:0] = i_sweep_peak_power;
+      DETECT_FLOOR: rd_value[LOG_POWER_W-1:0] = cfg_r.floor;
       DETECT_BIN_FLAGS: begin
         for (int site = 0; site < NUM_SITES; site++) begin
           if (32'(site_r) == site) rd_value[NUM_BINS-1:0] = i_bin_flag[site];
@@ -246,6 +251,7 @@ module wk_regs_detect
           DETECT_SWEEP_START: sweep_cfg_r.start <= i_wdata[FREQ_WORD_W-1:0];
           DETECT_SWEEP_STEP:  sweep_cfg_r.step <= i_wdata[FREQ_WORD_W-1:0];
           DETECT_SWEEP_COUNT: sweep_cfg_r.count <= i_wdata[SWEEP_COUNT_W-1:0];
+          DETECT_FLOOR:       cfg_r.floor <= i_wdata[LOG_POWER_W-1:0];
           default:            ;
         endcase
       end

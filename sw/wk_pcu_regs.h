@@ -152,6 +152,8 @@
 #define WK_PCU_SWEEP_CMD_START           (1u << 0)
 #define WK_PCU_SWEEP_PEAK_WORD           0x4024u
 #define WK_PCU_SWEEP_PEAK_POWER          0x4028u
+#define WK_PCU_RES_FLOOR                 0x402Cu
+#define WK_PCU_RES_FLOOR_MASK            0x0000FFFFu
 #define WK_PCU_RES_SITE_STRIDE           4u
 #define WK_PCU_RES_BIN_FLAGS(s)          (0x4100u + WK_PCU_RES_SITE_STRIDE * (s))
 #define WK_PCU_RES_AVG(i)                (0x4400u + WK_PCU_BIN_STRIDE * (i))
