@@ -75,6 +75,7 @@ void ResdetRef::reset() {
   set_count_ = 4;
   clear_thresh_ = -32768;
   clear_count_ = 4;
+  floor_ = 0x0A00;
   sweep_site_ = sweep_bin_ = 0;
   sweep_dwell_ = 1;
   sweep_start_ = sweep_step_ = 0;
@@ -207,7 +208,7 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
     }
 
     // Flags, one bin per edge with the settings of this cycle
-    const int16_t set_thresh = set_thresh_, clear_thresh = clear_thresh_;
+    const int16_t set_thresh = set_thresh_, clear_thresh = clear_thresh_, floor = floor_;
     const uint32_t set_limit = std::max<uint32_t>(set_count_, 1), clear_limit = std::max<uint32_t>(clear_count_, 1);
     const bool sweeping = sweep_.running;
     const int swept_site = sweep_.site, swept_bin = sweep_.bin;
@@ -230,14 +231,15 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
               x.count = 0;
             }
             const int32_t diff = floor_div_128(x.average) - floor_div_128(wide_[s].average);
+            const bool above_floor = floor_div_128(x.average) > floor;
             if (!x.flag) {
-              x.count = diff > set_thresh ? x.count + 1 : 0;
+              x.count = diff > set_thresh && above_floor ? x.count + 1 : 0;
               if (x.count >= set_limit) {
                 x.flag = true;
                 x.count = 0;
               }
             } else {
-              x.count = diff < clear_thresh ? x.count + 1 : 0;
+              x.count = diff < clear_thresh || !above_floor ? x.count + 1 : 0;
               if (x.count >= clear_limit) {
                 x.flag = false;
                 x.count = 0;
@@ -286,7 +288,7 @@ namespace wk {
 // Detection region
 
 bool ResdetRef::mapped(uint16_t offset) const {
-  if (offset <= 0x028) return true;
+  if (offset <= 0x02C) return true;
   if (offset >= 0x100 && offset < 0x140) return (offset - 0x100) / 4 < kNumSites;
   if (offset >= 0x400 && offset < 0x800) {
     const int entry = (offset - 0x400) / 4;
@@ -302,6 +304,7 @@ bool ResdetRef::write_legal(uint16_t offset, uint32_t data) const {
     case 0x004:
     case 0x008:
     case 0x020:
+    case 0x02C:
       return true;
     case 0x010:
       if ((data & 0xF) >= static_cast<uint32_t>(kNumSites) || ((data >> 4) & 0xF) >= static_cast<uint32_t>(kNumBins))
@@ -336,6 +339,7 @@ void ResdetRef::write(uint16_t offset, uint32_t data, uint64_t cycle) {
     case 0x014: sweep_start_ = data & 0xFFFFFF; break;
     case 0x018: sweep_step_ = data & 0xFFFFFF; break;
     case 0x01C: sweep_count_ = data & 0xFFF; break;
+    case 0x02C: floor_ = static_cast<int16_t>(data & 0xFFFF); break;
     case 0x020:
       if ((data & 1) && !sweep_.command) {
         sweep_ = Sweep();
@@ -372,6 +376,7 @@ uint32_t ResdetRef::read(uint16_t offset) const {
     case 0x020: return sweep_.command ? 1u : 0u;
     case 0x024: return shown_peak_word_;
     case 0x028: return static_cast<uint16_t>(shown_peak_power_);
+    case 0x02C: return static_cast<uint16_t>(floor_);
   }
   if (offset >= 0x100 && offset < 0x140) {
     const int s = (offset - 0x100) / 4;

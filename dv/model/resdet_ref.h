@@ -141,6 +141,7 @@ class ResdetRef {
   uint32_t set_count_ = 4;
   int16_t clear_thresh_ = -32768;
   uint32_t clear_count_ = 4;
+  int16_t floor_ = 0x0A00;
   int sweep_site_ = 0;
   int sweep_bin_ = 0;
   uint32_t sweep_dwell_ = 1;
