@@ -43,6 +43,9 @@ WK_SCENARIO(regs_reset_values, "every register reads its reset value after reset
   ctx.expect_read(WK_PCU_DROOP_LEVEL, 0, 0xffffffff, "DROOP_LEVEL");
   ctx.expect_read(WK_PCU_DROOP_ESC_STATUS, 0, 0xffffffff, "DROOP_ESC_STATUS");
 
+  // Detection floor
+  ctx.expect_read(0x402C, 0x0A00, 0xffffffff, "RES_FLOOR");
+
   // Allocation region
   ctx.info("allocation region");
   ctx.expect_read(WK_PCU_BUDGET_CEIL, 0, 0xffffffff, "BUDGET_CEIL");
