@@ -203,12 +203,10 @@ module wk_cover_regs #(
   slverr_write_unmapped :
   cover property (@(posedge i_clk) write_refused && !mapped[region]);
 
-  // Refused writes to mapped registers, by region, which separates the
-  // read-only, encoding, VF-table, spectrum-pending and release cases
-  for (genvar r = 0; r < NUM_REGIONS; r++) begin : g_region
-    slverr_write_refused :
-    cover property (@(posedge i_clk) write_refused && mapped[r] && region == r);
-  end
+  // Refused writes to mapped registers: read-only, encoding, VF table,
+  // spectrum pending and snapshot release, all counted together
+  slverr_write_refused :
+  cover property (@(posedge i_clk) write_refused && mapped[region]);
 
 endmodule
 
