@@ -83,6 +83,17 @@ WK_SCENARIO(resdet_floor, "a flagged tone cleared by raising RES_FLOOR above its
   if (!ctx.wait_until([&]() { return flags.sets > sets_weak; }, 12 * block_cycles))
     ctx.check(false, "the weak tone did not flag with the floor at its bottom");
   ctx.expect_read(WK_PCU_RES_FLAGS, 1, 1, "RES_FLAGS for the weak tone with the floor at its bottom");
+
+  // With CLEAR_THRESH at its reset value only the floor clears a flag, once the tone stops
+  ctx.write_ok(WK_PCU_RES_CLEAR, 0x8000u | (4u << 16));
+  ctx.write_ok(kResFloor, 0x0A00);
+  sensors.tones[0].amplitude = 30.0;
+  ctx.step(8 * block_cycles);
+  ctx.expect_read(WK_PCU_RES_FLAGS, 1, 1, "RES_FLAGS for the tone with the reset clear threshold");
+  const uint32_t clears_reset = flags.clears;
   sensors.tones[0].amplitude = 0.0;
+  if (!ctx.wait_until([&]() { return flags.clears > clears_reset; }, 16 * block_cycles))
+    ctx.check(false, "the flag did not clear under the floor with CLEAR_THRESH at its reset value");
+  ctx.info("tone stopped: cleared at %lld with CLEAR_THRESH at -32768", static_cast<long long>(flags.fell[0]));
   ctx.step(4 * block_cycles);
 }
