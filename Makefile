@@ -134,6 +134,9 @@ $(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
 # Unit testbenches, as tb_<unit>_<cores> (tb_dvfs alone is 32 cores)
 TB_SOURCES_alloc = $(wildcard dv/tb/alloc/*.cpp dv/model/alloc_ref*.cpp)
 TB_SOURCES_dvfs = $(wildcard dv/tb/dvfs/*.cpp)
+
+# Pass invariants of the budget proof, bound into the allocator testbenches
+TB_RTL_alloc = dv/formal/alloc/fv_alloc_invariants.sv
 TB_BINS := $(ALLOC_CORES:%=$(BUILD)/tb_alloc_%/tb_alloc) $(BUILD)/tb_dvfs/tb_dvfs $(BUILD)/tb_dvfs_4/tb_dvfs
 tbs: $(TB_BINS)
 
@@ -143,14 +146,14 @@ define tb_build
 	@rm -f $@
 	@echo "build: $3"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f \
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f $(TB_RTL_$1) \
 	  -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$2" \
 	  -Mdir $(@D) -o tb_$1 $(addprefix $(ROOT)/,$(TB_SOURCES_$1)) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
 endef
 
-$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*)
+$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*) $(TB_RTL_alloc)
 	$(call tb_build,alloc,$*,tb_alloc_$*)
 
 $(BUILD)/tb_dvfs_%/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
