@@ -32,7 +32,9 @@ Checks in every run
      - reference model, ``dvfs`` testbench
    * - No domain's frequency above what its voltage supports, on the plant
      - harness, every cycle
-   * - Grants never sum above the budget
+   * - Grants never sum above the package budget of the pass that produced
+       them, as the capping model gives it in the cycle the pass starts, and
+       change at most once after each strobe
      - harness, every cycle, and an assertion in the allocator
    * - Command valid and payload stable until ready
      - harness and assertions
@@ -167,7 +169,19 @@ Detection, damping and the event log
      - No flag on noise at every build, detection latency on a tone, and a
        stuck sensor while a site is flagged
    * - ``sweep_dwell``
-     - Sweeps with dwell 1 and 3, every point against the spectrum reference
+     - Sweeps with dwell 1 and 3 over a tone and a comb of weaker tones on the
+       grid around it, so that every swept word is at least 20 dB above the
+       floor. The result of every counted block (``B(2)`` to
+       ``B(K * D + 1)``) is checked for its word, its cycle and its power
+       against the spectrum reference over that block's input codes
+   * - ``sweep_locked``
+     - ``SWEEP_CTRL``, ``SWEEP_START``, ``SWEEP_STEP`` and ``SWEEP_COUNT``
+       written right after the start, at every boundary of the sweep (with
+       dwell 1 where a longer dwell's step begins) and around the end, in
+       sweeps of dwell 1, 2 and 5 and count 1 to 4 (and 0, which reads as 1).
+       Every write is refused and reads back unchanged, the sweep runs ``D``
+       blocks per word and ``K`` words, and the done entry carries the peak
+       and the time of cycle ``w + 1``
    * - ``damp_peak``, ``damp_droop``, ``damp_conflict``, ``damp_reset``
      - Buckets at their peak rate with every credit checked against its
        depth, a droop during damping, a flagged site and a drooping site on
@@ -176,6 +190,27 @@ Detection, damping and the event log
      - Simultaneous events from many sources, a full log, every snapshot slot
        taken with the log unread, popped slots kept until release, and a read
        that waits on copy writes
+   * - ``log_order``
+     - Events that reach a lower source while higher ones wait, and a lower
+       and a higher source at one edge with the pointer between them, then
+       random staggered bursts with log reads. The log is read in the
+       reference's round-robin order
+   * - ``log_snapshot_bound``
+     - Set events of every site in one round of 64-sample blocks behind
+       sensor faults, a stray response and a thermal event, with
+       back-to-back log reads and snapshot reads during the copies. Every
+       snapshot holds its round's averages and the last copy word lands
+       within the specification's bound
+   * - ``damp_site_mask``
+     - ``SITE_MASK`` of a flagged site rewritten at edges spread over running
+       damping pulses, with every throttle and ``DAMP_TIGHT`` read compared
+       with the damping model, then each mask held and the pulses counted
+       per domain
+   * - ``fold_detect``
+     - A 62.5 MHz tone at R = 4 over a sensor noise floor with detection and
+       damping on: no flag, no tight domain and no pulse. The same tone at
+       37.5 MHz flags and damps, and the folded tone reads at least 40 dB
+       under it
 
 Telemetry and capping
 ---------------------
@@ -193,6 +228,11 @@ Telemetry and capping
        binding alone, and a limit below the sum of minimums
    * - ``cap_thermal_ramp``, ``cap_reset``
      - A thermal trip during a DVFS ramp, and reset during a period close
+   * - ``cap_step_mixed``
+     - A load step with a load, weight, minimum and requested level per
+       domain. Every allocation pass is compared with the reference
+       allocation of its own inputs, and the settling of the short-window
+       average is printed (judged only in the ``make measure`` run)
    * - ``cap-step`` (``make measure``)
      - The short-window average after a load step, at several limits, steps
        and windows down to 1 ms
@@ -205,7 +245,115 @@ are every site level and domain level, escalation to level 3 from level 1 and
 from level 2, a release from every level, each fault cause, each decision rule
 of the sequencers, a retarget while each kind of command is in flight, a
 scaled pass, a pass with every core boosting, and each ``PSLVERR`` case.
-Line, branch and cover-point coverage is not yet collected by a make target.
+``make coverage`` counts each of them as a cover property (see `Coverage`_).
+
+Coverage
+--------
+
+``make coverage`` measures what the test list reaches in the RTL. It builds
+every model that the list names again with Verilator's line and cover-point
+coverage, runs the whole list with one data file per test, merges the files
+with ``verilator_coverage`` and writes ``coverage/report.txt`` in the build
+folder. The requirement is 90% of the line points and 90% of the branch
+points, and every cover point hit at least once. The target fails when a
+figure is below 90%, a cover point is never hit, a build fails, a test crashes,
+times out or fails without being a known issue, a data file is missing or a
+line of the merged data cannot be parsed.
+
+.. code-block:: sh
+
+   make coverage BUILD=$PWD/build JOBS=3 BUILD_JOBS=1
+
+The models are built at ``-O0`` (``COV_OPT``). On the shared machine one
+top-level coverage build took 8 to 10 minutes, and the tests ran 15 to 35
+times slower than in ``make test``, so a full run takes about two hours at
+three jobs. The unit testbenches are built with
+Verilator for this target, because the simulator they normally run on counts
+no coverage. The figures therefore cover the seven top-level builds
+(``default``, ``cores4``, ``cores64``, ``sites1``, ``sites16``, ``bins2`` and
+``bins16``) and the unit testbenches of the allocator, the sequencers, the
+CORDIC, the magnitude engine and the spectrum chain. A point counts as hit
+when any test of any build reaches it. A test that fails as a known issue is
+run, but its data is left out.
+
+What is counted
+~~~~~~~~~~~~~~~
+
+Verilator 5.052 gives two kinds of points. A line point is one block of
+statements, such as the body of a process, one ``case`` item or one ``else
+if`` arm, and covers every line in it. A branch point is the taken or the
+untaken arm of an ``if``, or one arm of a conditional operator. The report
+counts each point of a source file once, summed over instances, parameter sets
+and builds. Verilator merges the instances of a module, so a point reached at
+one site or domain counts as reached at all of them. Code inside a generate branch that no build elaborates makes no
+point at all, so it is neither counted nor reported.
+
+The report gives the line and branch points hit per RTL file, per unit and in
+total, the points each exclusion removed, and every cover point with its
+count. ``coverage/uncovered.txt`` in the build folder lists every point
+missed with its source line, and ``coverage/annotated`` holds each source
+file with the count of every point.
+
+Exclusions
+~~~~~~~~~~
+
+``dv/coverage/exclusions.txt`` lists what the figures leave out, each with its
+reason. Nothing else is excluded.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - ``wk_hann_table``, ``wk_log2_table``, ``wk_decim_coef``, ``wk_avg_coef``
+     - Constant tables generated by the scripts in ``rtl/gen``. Each arm is
+       one entry, so their points count the block lengths, ratios and windows
+       that the list happens to run, not logic.
+   * - ``rtl/models``
+     - Simulation models of the RAM macros, which are not part of the design.
+   * - Blocks under ```ifndef SYNTHESIS`` and ```ifdef WK_ALLOC_CHECKS``
+     - Assertion checkers and their helper registers, which synthesis leaves
+       out. They run in every test.
+
+Cover properties
+~~~~~~~~~~~~~~~~
+
+The cover points are SystemVerilog cover properties in
+``dv/coverage/wk_cover_points.sv``, bound into the units so that the RTL stays
+free of them. Verilator counts each property in the data file, and the report
+reads the count from there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Points
+   * - Sense site
+     - Site levels 0, 1 and 2, a missing sample, a stuck sample, fault entry
+       and recovery
+   * - Droop domain
+     - Domain levels 0 to 3, escalation from 1 to 2, escalation to 3 from a
+       base of 1 and from a base of 2, a release from levels 1, 2 and 3
+   * - DVFS sequencer
+     - Every decision rule (ratio and VID resynchronization, raise with the
+       ratio first and with the VID first, lower, VID only, at target, held
+       by owed answers), a retarget while a regulator command and while a
+       clock command is in flight, each of the six fault causes, a fault
+       clear, and a stray answer on each port
+   * - Allocator
+     - A filled pass, a scaled pass, a pass with every core boosting, and a
+       pass that admits a boost
+   * - Registers
+     - ``PSLVERR`` for an unmapped read, a partial strobe, an unmapped write,
+       and a refused write to a mapped register. The last point counts the
+       read-only, illegal-encoding, VF-table, spectrum-pending and
+       snapshot-release cases together, so it does not show that each of
+       them was reached.
+   * - Top level
+     - A droop while a voltage command is offered in the same domain, sites
+       at levels 1 and 2 at once, a stuck sample at a flagged site, a
+       spectrum commit in mid-block, damping tightened in a throttled domain,
+       the thermal trip, a finished sweep and a limit event
 
 Deliberate test bugs
 --------------------
