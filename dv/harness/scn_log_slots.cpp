@@ -229,8 +229,10 @@ WK_SCENARIO(log_snapshot_bound, "set events of every site in one round of 64-sam
   spectrum.block = kBlock;
   spectrum.f_res = tone.hz;
   program_loop_spectrum(ctx, spectrum);
+  // Set 3 dB under a pure tone's difference, far above what a block of noise reaches at 16 bins
   DetectSetup detect;
   detect.shift = 0;
+  detect.set_thresh = -512;
   detect.set_count = 1;
   detect.clear_count = 1;
   detect.clear_thresh = -1024;
