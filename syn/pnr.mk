@@ -30,7 +30,7 @@ $(PNR_BUILD)/%/design.f: $(RTL_SOURCES)
 	@test -n "$(PNR_PARAMS_$*)" || { echo "pnr: size $* has no parameters"; exit 1; }
 	@rm -rf $(@D)/rtl
 	@mkdir -p $(@D)/rtl
-	@git describe --always --dirty > $(@D)/rtl/revision.txt
+	@{ git describe --always; git status --short -- rtl; } > $(@D)/rtl/revision.txt
 	@printf -- '-G%s\n' NUM_CORES=$(word 1,$(PNR_PARAMS_$*)) NUM_SITES=$(word 2,$(PNR_PARAMS_$*)) \
 	  NUM_BINS=$(word 3,$(PNR_PARAMS_$*)) > $@
 	@for file in $$(awk '/^[[:space:]]*($$|\/\/|#)/ || /models\// { next } { print $$1 }' rtl/wk_pcu.f); do \
