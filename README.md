@@ -52,8 +52,8 @@ clock gens  <-->|                                                               
   eight Goertzel bins per site (2 to 16) with a shared CORDIC, optional Hann
   window, block lengths from 64 to 4,096, wideband energy and 16-bit log power
   words, all settings shadowed and applied together at a block boundary.
-- Resonance detection per bin against the site's wideband power, with
-  averaging, persistence and hysteresis, and a sweep mode that reports the
+- Resonance detection per bin against the site's wideband power and an
+  absolute power floor, with averaging, persistence and hysteresis, and a sweep mode that reports the
   peak.
 - Per-core dual token buckets (rate, depth, peak) with a tight set for
   domains under a flagged site, and LFSR-staggered level-1 throttle pulses.
@@ -112,17 +112,18 @@ committed, with the make target that measured each.
 | Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%; 220 W from load 0.3: 1.00 window, peak +2.74% | `make measure` (`cap-step.3` to `.5`) |
 | The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
-| Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario | `make test` |
+| Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
 | Unit and top-level tests | all pass | 175 tests: 174 passed and `tb_spectrum.13` failed as a known issue, in 98 s after 4.5 minutes of building | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 25 killed, 1 proved equivalent, 2 waived as equivalent, 2 surviving as known issues (m027, m030) | `make mutants` |
-| Size at the slow corner | none given | 433,513 cells (93,080 registers), 60,348.5 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +24.4 ps by the synthesis tool's own timer, in the CORDIC; +491.6 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
-| Hold slack, fast corner | no negative slack | -26.4 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
-| Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores, after the stage-2 change | `make formal` (`droop`) |
-| Sequencer ordering, proof | proved | not rerun since the first release: command rules proved by k-induction, the plant's rule to 20 cycles | `make formal` (`dvfs`) |
-| Grant sum within the budget, proof | proved | not rerun since the first release, when it was undecided within 1,800 s | `make formal` (`alloc`) |
+| Size at the slow corner | none given | 435,140 cells (93,102 registers), 60,443.3 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +107.8 ps by the synthesis tool's own timer, in the DVFS sequencers' timeout counters; +681.7 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
+| Hold slack, fast corner | no negative slack | +3.6 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
+| Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
+| Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
+| Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
+| No bucket above its depth, proof | proved | proved by k-induction for one core's two buckets, fed as the damping unit feeds them | `make formal` (`damp`) |
 
 `.ci/run` passed from a fresh clone with an empty HOME in 13 min 42 s on 8 cores. Place and route, equivalence of a
 netlist, gate-level simulation and coverage were not run.
@@ -133,18 +134,18 @@ The flat netlist names registers by unit but not the other cells.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 43,691 | +24.4 ps (CORDIC), magnitude engines +214.0 ps |
-| wk_decim | 12,774 | +93.6 ps |
-| wk_regs | 10,084 | +162.4 ps |
-| wk_alloc | 7,609 | +376.8 ps |
-| wk_resdet | 5,775 | +232.4 ps |
-| wk_damp | 5,728 | +370.6 ps (token-bucket loop +603.0 ps in an earlier run) |
-| wk_sense | 2,840 | +322.4 ps (droop stage 2 +942.2 ps in an earlier run) |
-| wk_telem | 2,414 | +130.4 ps |
-| wk_cap | 1,149 | +316.8 ps |
-| wk_dvfs | 600 | +202.2 ps |
-| wk_droop | 336 | +562.2 ps |
-| wk_timebase | 77 | +171.5 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 43,677 | +169.6 ps (CORDIC rotation stages +231.9 ps), magnitude engines +237.5 ps |
+| wk_decim | 12,774 | +224.1 ps |
+| wk_regs | 10,206 | +159.6 ps |
+| wk_alloc | 7,609 | +402.5 ps |
+| wk_resdet | 5,791 | +295.8 ps |
+| wk_damp | 5,728 | +379.8 ps (token-bucket loop +603.0 ps in an earlier run) |
+| wk_sense | 2,840 | +339.2 ps (droop stage 2 +942.2 ps in an earlier run) |
+| wk_telem | 2,414 | +310.8 ps |
+| wk_cap | 1,149 | +345.2 ps |
+| wk_dvfs | 600 | +107.8 ps |
+| wk_droop | 336 | +657.6 ps |
+| wk_timebase | 77 | +245.3 ps |
 
 ## Known issues
 
@@ -173,9 +174,11 @@ The flat netlist names registers by unit but not the other cells.
   because synthesis builds for 1,950 ps. Built at the 2,500 ps constraint the
   tool spends every spare picosecond on area, and its timer then read -360 ps
   on the whole design (-157.5 ps at a 2,150 ps build). Figures of single
-  paths also move by up to about 100 ps between runs, so the +24.4 ps of the
-  CORDIC is a thin margin, and no layout has confirmed it. OpenSTA without
-  wires gives +491.6 ps.
+  paths also move by up to about 100 ps between runs (wk_dvfs, which did not
+  change, read +260.2, +273.0 and +107.8 ps in three runs), so the +107.8 ps
+  of the worst path is a thin margin. The CORDIC read +24.4 ps before its step
+  adders were split into two halves and now reads +187.5 to +240.6 ps.
+  OpenSTA without wires gives +681.7 ps.
 - Hold slack at the fast corner is negative before hold repair, which only the
   layout performs, and the layout was not run. The design has about 430,000
   cells, so `make pnr` would have to take it unit by unit. It does not exist
@@ -198,22 +201,24 @@ The flat netlist names registers by unit but not the other cells.
 - The magnitude engine loses accuracy for words below about 0.005 of the
   output rate, under the passband. A bin at word 0 with equal states reads a
   small power rather than -32,768.
-- `CLEAR_THRESH` resets to -32,768, so a flagged bin never clears until
-  software programs a clear threshold.
-- A snapshot holds the averages of the block that set the flag only if its
-  copies finish before the next block's results arrive. Alone they take at
-  most 130 edges at 16 sites of 16 bins, and other events waiting for the log
-  delay them.
-- No test drives a folding tone with detection enabled, no test writes
-  `SITE_MASK` during damping, sweep points away from the tone are printed but
-  not checked, and every domain carries the same load in the capping scenarios.
-- The harness's own grant check compares the grant sum with the ceiling. The
-  check against the budget of each pass is made by the reference model.
-- The budget proof of the allocator was undecided within 1,800 s in the first
-  release, and `make formal` was not rerun as a whole since. The sequencer
-  proof checks the plant's frequency-voltage rule only to 20 cycles. No proof
-  covers the bucket depth, the event log or the spectrum path, which are
-  checked by assertions in simulation.
+- `CLEAR_THRESH` resets to -32,768, so until software programs a clear
+  threshold a flagged bin clears only when its average falls to `RES_FLOOR`
+  or under.
+- The snapshot bound of the specification (every copy of a round ends within
+  209 edges of its set events at 16 sites of 16 bins, 12 edges before the next
+  round can move an average) is derived by reasoning and checked by
+  assertions in every run. No test reaches it. `log_snapshot_bound` loads a
+  few of the other sources, and no shipped build has 16 sites of 16 bins.
+- The budget proof of the allocator runs at 2 cores. At 4 cores its induction
+  was still undecided after 16 minutes with one solver and 19 with another.
+  No proof covers the event log or the spectrum path, which are checked by
+  assertions in simulation.
+- The bucket proof feeds one core's buckets from a copy of the damping unit's
+  preparation registers in its wrapper, not from wk_damp itself.
+- Mutant m027 is proved equivalent only while the sweep settings hold during a
+  sweep, which the detection region enforces by refusing the writes and
+  `a_sweep_cfg_hold` in wk_pcu checks in simulation. The proof's helper
+  invariants run only in the top-level harness builds.
 - The droop-bound proof holds the settings constant and allows only four gain
   values, at 2 sites and 4 cores.
 - The DVFS ports count owed answers, and reset clears the counts. The
@@ -222,12 +227,6 @@ The flat netlist names registers by unit but not the other cells.
 - The reference model cannot see the end of an allocation pass whose results
   equal the last one, and accepts either value until a read or an interrupt
   shows it. `droop_random` never enables the sequencers.
-- Mutants m027 (a sweep block counted as the last of its step when no count
-  runs) and m030 (the log arbiter restarting from source 0 after each grant)
-  survive every test. No test yet offers a log event at a lower source while
-  higher ones wait, or steps a sweep in the state m027 changes. They are
-  written in `dv/tests/known_issues.txt`, so `make mutants` reports them
-  without failing, and they exceed the two waivers that the table allows.
 - Mutants m011 to m014 of the first release left the table because the split
   of the register file removed their lines, and two drawn in their place (an
   enumeration constant changed to a duplicate) did not build and left it too.
