@@ -62,6 +62,9 @@ Findings on the plan
      - ``log_slots`` (default, bins16 and bins2) takes every slot with the log
        unread, drops events with the log full, checks the no-snapshot flag and
        counter, and checks every snapshot word against the model.
+       ``log_snapshot_bound`` sets every site in one round of 64-sample
+       blocks behind other sources with reads during the copies, and the
+       specification's copy bound is asserted in every run.
    * - DR-5
      - At ``NUM_CORES = 4`` the empty domains ramped to the top level with no
        budget.
@@ -165,9 +168,10 @@ Later cases
        rejecting everything above 0.6 of the output rate. Ratios are even.
      - ``tb_spectrum.11`` (folding tones at R = 4 to 64, every bin at least
        40 dB under an equal passband tone, and equal tones at 0.375 and 0.625
-       of the output rate) and ``spectrum_fold`` at the top level. No test
-       drives a folding tone with detection enabled, so the "no flag" half
-       rests on the bins staying 40 dB down.
+       of the output rate), ``spectrum_fold``, and ``fold_detect`` with
+       detection and damping on: no flag over a sensor noise floor, and none
+       from a 100-code tone on a sensor with no noise, which the detection
+       floor holds back (D-2), while the same tone at 37.5 MHz flags.
    * - R2-5
      - Rounding inside the water-fill search let a core exceed its fluid share
        (99 granted against 76.3).
@@ -206,3 +210,14 @@ Cases found during design
      - The coefficient generator checks every ratio from the quantized
        coefficients (worst rejection 44.33 dB at R = 6, worst passband error
        0.0744 dB), and ``tb_spectrum.11`` checks folding tones in simulation.
+   * - D-2
+     - At R = 4 a 62.5 MHz tone of 100 codes on a sensor with no noise
+       flagged its site and started damping. Its folded residual was 50.9 dB
+       under the same tone in the passband, but detection compared the bin
+       only with the site's wideband power, which the same residual made up.
+     - high
+     - A bin counts toward a set only above an absolute floor
+       (``RES_FLOOR``, reset 30.1 dB) and counts toward a clear at or under
+       it.
+     - ``fold_detect.3`` (the failing case), and ``resdet_floor`` for the
+       floor itself.
