@@ -85,8 +85,9 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | `make test` | Unit testbenches and top-level scenarios, assertions on, random initial state. |
 | `make elab` | Structural check: no latch, loop, undriven or multiply driven net. |
 | `make mutants` | Runs the deliberate test bugs of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv). |
-| `make formal` | SymbiYosys proofs under dv/formal. Not in CI. |
+| `make formal` | SymbiYosys proofs under dv/formal, then the proof wrappers' checks and the allocator's pass invariants in the simulator. Not in CI. |
 | `make synth` | Synthesis of the default build at the slow corner, with the worst slack of each unit. Not in CI. |
+| `make pnr` | Synthesis and layout of the whole design at a reduced size in the stock ASAP7 flow, with checks of routing, DRC and timing at both corners. Not in CI. |
 | `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs and the capping steps. |
 
 The harness runs one scenario at a time, for example
@@ -111,6 +112,7 @@ committed, with the make target that measured each.
 | The same at other resonances, Q and ratios | as above | Q 3: 9.32 dB; Q 10: 11.74 dB; 25 MHz: 11.77 dB; 15 MHz at R = 8: 23.47 dB; 8 MHz at R = 16: 22.03 dB with 4.6% cut; N = 256: 10.13 dB. With throttled work lost (no backlog): 3.37 dB with 19.1% cut, a miss | `make measure` (`resonance.21` to `.28`) |
 | Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%; 220 W from load 0.3: 1.00 window, peak +2.74% | `make measure` (`cap-step.3` to `.5`) |
 | The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
+| The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
 | Unit and top-level tests | all pass | 175 tests: 174 passed and `tb_spectrum.13` failed as a known issue, in 98 s after 4.5 minutes of building | `make test` |
@@ -120,6 +122,9 @@ committed, with the make target that measured each.
 | Size at the slow corner | none given | 435,140 cells (93,102 registers), 60,443.3 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +107.8 ps by the synthesis tool's own timer, in the DVFS sequencers' timeout counters; +681.7 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
 | Hold slack, fast corner | no negative slack | +3.6 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 104,174 cells and the 2 RAM macros at 44.5% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +199.4 ps (an input path), total 0 | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +5.6 ps, total 0 (+37.2 ps at WC) | `make pnr` |
 | Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
@@ -146,6 +151,40 @@ The flat netlist names registers by unit but not the other cells.
 | wk_dvfs | 600 | +107.8 ps |
 | wk_droop | 336 | +657.6 ps |
 | wk_timebase | 77 | +245.3 ps |
+
+## Layout
+
+`make pnr` synthesizes the whole design at the smallest size the project
+tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
+takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
+placement, clock tree, routing and the merged GDS, with the two RAM macros.
+The default build is 435,140 cells after synthesis, far past one layout run,
+while the reduced build keeps every unit and the top level with fewer cores,
+sites and bins. Every size uses the same settings (syn/config.mk) and
+constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
+takes the router's DRC report and count, and times the routed netlist with
+its extracted wires in OpenSTA at the slow (WC) and fast (BC) corners. It
+fails on an unrouted net, a DRC violation, negative setup or hold slack at
+either corner, or a missing report.
+`make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` adds a second
+size.
+
+| Figure | 4 cores, 1 site, 2 bins |
+|---|---|
+| Cells after synthesis (registers) | 87,960 (18,946) |
+| Cells after layout, beside 2 RAM macros | 104,174 |
+| Cell area | 14,304.6 um2 |
+| Core area, utilization | 33,738.7 um2, 44.5% |
+| Unrouted nets, router DRC violations | 0, 0 |
+| Worst setup slack at WC (total) | +199.4 ps (0) |
+| Worst hold slack at BC (total) | +5.6 ps (0) |
+| Hold slack at WC, setup slack at BC | +37.2 ps, +1,029.6 ps |
+| Clock tree latency at WC | 65 to 297 ps |
+| Hold buffers | 12,308 |
+| Run time on 3 threads, synthesis and layout | 36 s and 526 s |
+
+Run times were taken on a shared machine under load. The worst setup path
+runs from an APB address input through the register decode.
 
 ## Known issues
 
@@ -179,10 +218,27 @@ The flat netlist names registers by unit but not the other cells.
   of the worst path is a thin margin. The CORDIC read +24.4 ps before its step
   adders were split into two halves and now reads +187.5 to +240.6 ps.
   OpenSTA without wires gives +681.7 ps.
-- Hold slack at the fast corner is negative before hold repair, which only the
-  layout performs, and the layout was not run. The design has about 430,000
-  cells, so `make pnr` would have to take it unit by unit. It does not exist
-  yet, and neither do equivalence checks of a netlist or a gate-level run.
+- The layout runs at reduced sizes only. The default build (435,140 cells) is
+  synthesized and timed by `make synth` but not laid out.
+- Ports are timed against the clock at i_clk, while the registers see it
+  after the clock tree's insertion delay (up to 297 ps at WC on the small
+  build). Hold repair therefore pads the input paths with delay cells (12,308
+  hold buffers, an eighth of the cells after layout), and against an
+  integrator's registers clocked in balance with this block the input paths
+  would lose about the insertion delay at WC and could miss setup (worst
+  input path +199.4 ps as timed). A trial with the ports timed against a
+  virtual clock of 250 ps source latency cut the hold buffers at the clock
+  tree stage from 18,903 to 339 but left 106 output paths short of hold at BC
+  (worst -15.6 ps), so it was not adopted.
+- Hold slack after layout is thin (+5.6 ps at BC on the small build), with a
+  hold uncertainty of 20 ps against 50 ps for setup.
+- Only the router's own DRC is checked. The platform's KLayout DRC and an LVS
+  were not run, and the RAM macros are the platform's abstract fake RAMs,
+  which stand in the GDS as empty cells.
+- The flow's own timer loads the fast-corner library of a later release
+  beside the slow one and passes by the arcs that only the former has, so
+  `make pnr` times each corner alone in OpenSTA, which agreed with the flow on
+  hold and within 5 ps on setup.
 - The top-level harness is built with Verilator rather than the team
   simulator, which ran the whole design 8 to 13 times slower
   ([tools/README.rst](tools/README.rst)). The unit testbenches still use the
