@@ -355,6 +355,72 @@ reads the count from there.
        spectrum commit in mid-block, damping tightened in a throttled domain,
        the thermal trip, a finished sweep and a limit event
 
+Figures
+~~~~~~~
+
+These figures come from ``make coverage`` on commit 99fc6cf, whose runner
+was given the tests in three batches so that every kind of test ran in the
+time available. They count 103 of the 175 tests: every scenario at every
+build and one seed of each unit testbench. The remaining seeds and the
+spectrum accuracy grid were not counted. Every counted test passed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Line points hit
+     - Branch points hit
+   * - alloc
+     - 47/48 (97.9%)
+     - 71/72 (98.6%)
+   * - cap
+     - 25/27 (92.6%)
+     - 54/54 (100.0%)
+   * - damp
+     - 22/22 (100.0%)
+     - 12/12 (100.0%)
+   * - decim
+     - 38/38 (100.0%)
+     - 54/54 (100.0%)
+   * - droop
+     - 14/14 (100.0%)
+     - 18/18 (100.0%)
+   * - dvfs
+     - 33/33 (100.0%)
+     - 37/38 (97.4%)
+   * - goertzel
+     - 100/100 (100.0%)
+     - 142/142 (100.0%)
+   * - regs
+     - 402/409 (98.3%)
+     - 323/328 (98.5%)
+   * - resdet
+     - 40/41 (97.6%)
+     - 78/80 (97.5%)
+   * - sense
+     - 32/32 (100.0%)
+     - 34/36 (94.4%)
+   * - telem
+     - 31/33 (93.9%)
+     - 66/68 (97.1%)
+   * - top
+     - 4/4 (100.0%)
+     - 8/8 (100.0%)
+   * - Total
+     - 788/801 (98.4%)
+     - 897/910 (98.6%)
+
+Line points 788 of 801 (98.4%) and branch points 897 of 910 (98.6%) were hit,
+which meets the 90% of the requirement in every unit. 51 of the 52 cover
+points were hit. ``droop_during_vr_command`` was never hit, because no test
+holds a domain's voltage command unaccepted while that domain throttles, so
+``make coverage`` fails on it. The points missed are listed in
+``coverage/uncovered.txt``. Eleven of them are unreachable: five default
+arms of fully decoded selects and state machines, the good-sample count at
+its ceiling (the site leaves fault first), the copy of an odd bin count (no
+build has one), and the four points of a constant function that runs only at
+elaboration. They are left in the figures rather than excluded.
+
 Deliberate test bugs
 --------------------
 
