@@ -45,7 +45,7 @@ ROUTED_KEYS ?=
 .PHONY: eqcheck gate eqcheck-reduced eqcheck-routed eqcheck-default
 
 eqcheck: eqcheck-reduced eqcheck-routed eqcheck-default
-	@cat $(GATE_DIR)/*/eq/summary.txt
+	@cat $(GATE_DIR)/reduced/eq/summary.txt $(GATE_DIR)/routed/eq/summary.txt
 
 eqcheck-reduced: $(GATE_DIR)/reduced/eq/pass
 eqcheck-routed: $(GATE_DIR)/routed/eq/pass
