@@ -88,6 +88,9 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | `make formal` | SymbiYosys proofs under dv/formal, then the proof wrappers' checks and the allocator's pass invariants in the simulator. Not in CI. |
 | `make synth` | Synthesis of the default build at the slow corner, with the worst slack of each unit. Not in CI. |
 | `make pnr` | Synthesis and layout of the whole design at a reduced size in the stock ASAP7 flow, with checks of routing, DRC and timing at both corners. Not in CI. |
+| `make eqcheck` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
+| `make gate` | The reduced build's synthesized netlist simulated from unknown state with the ASAP7 cell models: reset, register reads and a first-droop crossing. `make gate-routed` runs the routed netlist. Not in CI. |
+| `make coverage` | Line, branch and cover-point coverage of the RTL over the test list, with every model built again by Verilator with coverage. Not in CI. |
 | `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs and the capping steps. |
 
 The harness runs one scenario at a time, for example
@@ -125,13 +128,18 @@ committed, with the make target that measured each.
 | Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 104,174 cells and the 2 RAM macros at 44.5% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
 | Setup slack after layout, slow corner (WC) | no negative slack | +199.4 ps (an input path), total 0 | `make pnr` |
 | Hold slack after layout, fast corner (BC) | no negative slack | +5.6 ps, total 0 (+37.2 ps at WC) | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 82,062 cells, 159 s | `make eqcheck` (`eqcheck-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 104,176 cells with the 2 RAM macros, 124 s | `make eqcheck` (`eqcheck-routed`) |
+| Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 426,731 cells in 12 netlists, all equivalent in 861 s (wk_goertzel 210,647 cells in 583 s) | `make eqcheck` (`eqcheck-default`) |
+| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing | `make gate` |
+| Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
+| Line and branch coverage of the RTL | 90% of lines and branches | 98.4% of line points (788 of 801) and 98.6% of branch points (897 of 910) over 103 of the 175 tests, on the tree before the detection floor; every unit at or above 92.6%; 51 of 52 cover points hit | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction for one core's two buckets, fed as the damping unit feeds them | `make formal` (`damp`) |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 13 min 42 s on 8 cores. Place and route, equivalence of a
-netlist, gate-level simulation and coverage were not run.
+`.ci/run` passed from a fresh clone with an empty HOME in 13 min 42 s on 8 cores.
 
 Synthesis of the default build (`make synth`) gives these figures per unit.
 The tool builds for 1,950 ps and its timer checks the constraints' 2,500 ps.
@@ -185,6 +193,30 @@ size.
 
 Run times were taken on a shared machine under load. The worst setup path
 runs from an APB address input through the register decode.
+
+## Sign-off checks
+
+`make eqcheck` proves each netlist equal to the RTL with the team's
+equivalence checker, with the synthesis stages as hints and the RAM macros
+compared at their pins. Only a proof that ends equivalent passes, and a
+time-out or no answer fails. The default build is too large for one proof, so
+each unit is synthesized and proved alone, and the top is proved with its
+units as boxes. `make gate` runs the reduced build's netlist in the simulator
+with the platform's cell models and no timing, starting with every register
+unknown. It holds reset for four cycles and checks that every control output
+is low from the first reset edge and every output is known from the release
+on. It then reads ten reset values and an unmapped address, and crosses both
+first-droop thresholds of site 0 with domains 0 and 2 in its mask, expecting
+the throttle at cores 0 and 1 and, at level 2, the stretch of those domains
+five edges after the sample.
+
+`make coverage` builds every model of the test list again with Verilator's
+line and user coverage at -O0 (the unit testbenches too, because the team
+simulator counts no coverage), runs the list with one data file per test,
+merges them, and reports lines, branches and cover points per file and unit
+against 90%. The generated constant tables, the RAM models and the checker
+code are excluded, each with its reason in dv/coverage. The test plan lists
+the figures and what no test reaches.
 
 ## Known issues
 
@@ -292,4 +324,41 @@ runs from an APB address input through the register decode.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
-- Line, branch and cover-point coverage have no make target yet.
+- The coverage figures come from 103 of the 175 tests (every unit's tests at
+  every build and one seed of each unit testbench), on the tree before the
+  detection floor and the assertions added with it. A full run takes about
+  two hours on a shared machine and was not repeated on the final tree.
+  Verilator merges the instances of a module, so a line reached at one site,
+  domain or core counts for all of them.
+- The cover point of a first droop while the same domain's voltage command is
+  offered and not accepted is never hit. The refused-write cover point counts
+  every kind of refusal together. Uncovered lines include the limiter's
+  anti-windup clamps, `RES_BIN_FLAGS` reads, `LOG_DROP` at its ceiling and a
+  snapshot release that wraps.
+- The equivalence proofs take every x of the RTL as don't-care. The RTL reads
+  past the end of a few arrays whose size is not a power of two (in wk_decim,
+  wk_sweep, wk_telem_period and wk_snapshot), where the netlist may hold any
+  value. With x taken as free the reduced build's proof gave no answer within
+  900 s.
+- The equivalence proofs compare registers freely and one way, and see the
+  RAM macros only at their pins. The checker makes no clock-crossing check, so
+  the thermal trip synchronizer is not judged by it. A deliberately broken
+  netlist (one gate changed, not kept) ended without an answer at a 1,200 s
+  budget rather than with a counterexample, which `make eqcheck` counts as a
+  failure.
+- The flat netlist of `make synth` is not proved whole. The proof of
+  wk_goertzel alone took 583 s and 6.8 GB.
+- The gate-level test runs without timing, drives known values on every input
+  through reset, and covers reset, ten register reads and the first-droop
+  path. DVFS commands, the spectrum path, allocation, capping, damping pulses
+  and the event log run at gate level in no test.
+- The harness's grant check accepts the previous pass's grants up to 1,001
+  cycles after the strobe, one cycle looser than the specification's 1,000.
+  It and the per-pass allocation comparison take the budget from the capping
+  model, so an error shared by that model and the design would pass them.
+- `log_snapshot_bound` and `log_order` drive sensor faults, stray responses
+  and thermal and limit events, but no escalation or DVFS fault, and do not
+  place the arbiter pointer, so the first term of the snapshot bound is not
+  approached (the highest copy end reached is 69 of 145 edges at 16 sites).
+- The planted faults that show each proof and its simulation check can fail
+  were run by hand, not by a make target.
