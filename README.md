@@ -177,22 +177,23 @@ either corner, or a missing report.
 `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` adds a second
 size.
 
-| Figure | 4 cores, 1 site, 2 bins |
-|---|---|
-| Cells after synthesis (registers) | 87,960 (18,946) |
-| Cells after layout, beside 2 RAM macros | 104,174 |
-| Cell area | 14,304.6 um2 |
-| Core area, utilization | 33,738.7 um2, 44.5% |
-| Unrouted nets, router DRC violations | 0, 0 |
-| Worst setup slack at WC (total) | +199.4 ps (0) |
-| Worst hold slack at BC (total) | +5.6 ps (0) |
-| Hold slack at WC, setup slack at BC | +37.2 ps, +1,029.6 ps |
-| Clock tree latency at WC | 65 to 297 ps |
-| Hold buffers | 12,308 |
-| Run time on 3 threads, synthesis and layout | 36 s and 526 s |
+| Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
+|---|---|---|
+| Cells after synthesis (registers) | 87,960 (18,946) | 139,572 (30,373) |
+| Cells after layout, beside 2 RAM macros | 104,174 | 156,835 |
+| Cell area | 14,304.6 um2 | 22,199.6 um2 |
+| Core area, utilization | 33,738.7 um2, 44.5% | 53,192.0 um2, 43.1% |
+| Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
+| Worst setup slack at WC (total) | +199.4 ps (0) | +147.9 ps (0) |
+| Worst hold slack at BC (total) | +5.6 ps (0) | +5.0 ps (0) |
+| Hold slack at WC, setup slack at BC | +37.2 ps, +1,029.6 ps | +38.5 ps, +1,016.9 ps |
+| Hold buffers | 12,308 | 10,918 |
+| Run time on 3 threads, synthesis and layout | 36 s and 526 s | 48 s and 477 s |
 
-Run times were taken on a shared machine under load. The worst setup path
-runs from an APB address input through the register decode.
+Both columns are from the final RTL. Run times were taken on a shared machine
+under load. The worst setup path at both sizes runs from an APB address input
+through the register decode, and the clock tree's latency at WC is 65 to
+297 ps on the small build.
 
 ## Sign-off checks
 
@@ -262,10 +263,13 @@ the figures and what no test reaches.
   virtual clock of 250 ps source latency cut the hold buffers at the clock
   tree stage from 18,903 to 339 but left 106 output paths short of hold at BC
   (worst -15.6 ps), so it was not adopted.
-- Hold slack after layout is thin (+5.6 ps at BC on the small build), with a
-  hold uncertainty of 20 ps against 50 ps for setup.
-- Only the router's own DRC is checked. The platform's KLayout DRC and an LVS
-  were not run, and the RAM macros are the platform's abstract fake RAMs,
+- Hold slack after layout is thin (+5.6 ps and +5.0 ps at BC at the two
+  sizes), with a hold uncertainty of 20 ps against 50 ps for setup. The
+  number of hold buffers varies widely between runs (21,995 and 34,891 in
+  earlier runs of the two sizes).
+- Only the router's own DRC is checked. The platform's KLayout DRC was left
+  out of `make pnr` because a trial on the small build got through 11 of its
+  272 rules in 12 minutes. No LVS was run, and the RAM macros are the platform's abstract fake RAMs,
   which stand in the GDS as empty cells.
 - The flow's own timer loads the fast-corner library of a later release
   beside the slow one and passes by the arcs that only the former has, so
