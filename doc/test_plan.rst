@@ -210,7 +210,13 @@ Detection, damping and the event log
      - A 62.5 MHz tone at R = 4 over a sensor noise floor with detection and
        damping on: no flag, no tight domain and no pulse. The same tone at
        37.5 MHz flags and damps, and the folded tone reads at least 40 dB
-       under it
+       under it. A 100-code folding tone on a sensor with no noise raises no
+       flag either, because of the detection floor
+   * - ``resdet_floor``
+     - ``RES_FLOOR`` raised above a flagged bin clears it and holds it clear,
+       a weak tone under the reset floor clears and flags again with the floor
+       at its bottom, and with ``CLEAR_THRESH`` at its reset value a flag
+       clears through the floor once its tone stops
 
 Telemetry and capping
 ---------------------
@@ -360,7 +366,8 @@ Figures
 
 These figures were measured with the builds and runner of ``make coverage``
 on commit 99fc6cf, before the RTL changes that followed it in the CORDIC,
-the detection floor, the event log, the sweep and telemetry. To let every kind of test run early,
+the detection floor, the event log, the sweep and telemetry. They were not
+measured again on the final RTL of commit 19b9bc3. To let every kind of test run early,
 the runner was given the test list in three batches of names (``--only``),
 and the report merges all three. It counts 174 of the 175 tests, every one
 that passed. ``tb_spectrum.13`` failed as a known issue and is left out. The
