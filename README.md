@@ -133,7 +133,7 @@ committed, with the make target that measured each.
 | Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 426,731 cells in 12 netlists, all equivalent in 861 s (wk_goertzel 210,647 cells in 583 s) | `make eqcheck` (`eqcheck-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches | 98.4% of line points (788 of 801) and 98.6% of branch points (897 of 910) over 103 of the 175 tests, on the tree before the detection floor; every unit at or above 92.6%; 51 of 52 cover points hit | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 98.4% of line points (788 of 801, Verilator counting a block of statements as one point) and 98.6% of branch points (897 of 910), over the 174 passing tests of the list before the detection floor; every unit at or above 92.6%; 51 of 52 cover points hit, so the target fails | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
@@ -328,14 +328,16 @@ the figures and what no test reaches.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
-- The coverage figures come from 103 of the 175 tests (every unit's tests at
-  every build and one seed of each unit testbench), on the tree before the
-  detection floor and the assertions added with it. A full run takes about
-  two hours on a shared machine and was not repeated on the final tree.
+- The coverage figures come from the 174 passing tests of the list before
+  the detection floor, its assertions and the event-log, sweep and loop tests
+  added with it. A full run took about two hours on a shared machine (17
+  builds at -O0 and tests 15 to 35 times slower than in `make test`), far past
+  the half-hour aim, and was not repeated on the final tree. Eleven of the 26
+  points missed cannot be reached and are left in the figures.
   Verilator merges the instances of a module, so a line reached at one site,
   domain or core counts for all of them.
 - The cover point of a first droop while the same domain's voltage command is
-  offered and not accepted is never hit. The refused-write cover point counts
+  offered and not accepted is never hit, so `make coverage` fails. The refused-write cover point counts
   every kind of refusal together. Uncovered lines include the limiter's
   anti-windup clamps, `RES_BIN_FLAGS` reads, `LOG_DROP` at its ceiling and a
   snapshot release that wraps.
