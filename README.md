@@ -102,7 +102,11 @@ describes the options and plant models.
 ## Measured results
 
 Figures from the default build unless a row says otherwise, on the tree as
-committed, with the make target that measured each.
+committed, with the make target that measured each. The `make measure` rows of
+the capping steps at 1 ms (`cap-step.3` to `.5`) and of the full spectrum
+cross were run before the last changes to the CORDIC and the telemetry
+estimate, each of which was proved equal to the logic it replaced. The other
+`make measure` rows were run on the final RTL.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -118,10 +122,10 @@ committed, with the make target that measured each.
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 175 tests: 174 passed and `tb_spectrum.13` failed as a known issue, in 98 s after 4.5 minutes of building | `make test` |
+| Unit and top-level tests | all pass | 198 tests: 197 passed and `tb_spectrum.13` failed as a known issue, built and run in 377 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 25 killed, 1 proved equivalent, 2 waived as equivalent, 2 surviving as known issues (m027, m030) | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (m027 under held sweep settings), 2 waived as equivalent, in 100 s | `make mutants` |
 | Size at the slow corner | none given | 435,140 cells (93,102 registers), 60,443.3 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +107.8 ps by the synthesis tool's own timer, in the DVFS sequencers' timeout counters; +681.7 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
 | Hold slack, fast corner | no negative slack | +3.6 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
@@ -139,7 +143,7 @@ committed, with the make target that measured each.
 | Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction for one core's two buckets, fed as the damping unit feeds them | `make formal` (`damp`) |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 13 min 42 s on 8 cores.
+`.ci/run` passed from a fresh clone with an empty HOME in 8 min 8 s on 8 cores, with another job using about one and a half cores for part of the run.
 
 Synthesis of the default build (`make synth`) gives these figures per unit.
 The tool builds for 1,950 ps and its timer checks the constraints' 2,500 ps.
@@ -279,8 +283,10 @@ the figures and what no test reaches.
   simulator, which ran the whole design 8 to 13 times slower
   ([tools/README.rst](tools/README.rst)). The unit testbenches still use the
   team simulator.
-- CI took 13 min 42 s on 8 cores against an aim of ten minutes, most of it in
-  building the seven top-level models and the mutant copies.
+- In a fresh clone the test and mutant runners have no earlier run times, so
+  they start in list order and a long test or mutant can end last. The mutant
+  copies hit the compiler cache only when the build folder is inside the tree
+  (the default `build/`).
 - The detection reference takes the design's own bin results as input,
   because power words cannot be predicted bit-exactly, so detection is checked
   only as its reaction to those results. The harness checks the reference
@@ -323,8 +329,10 @@ the figures and what no test reaches.
   of the register file removed their lines, and two drawn in their place (an
   enumeration constant changed to a duplicate) did not build and left it too.
   Generated constant tables are not drawn from. m002 and m018 are waived as
-  equivalent by reasoning, m001 is proved equivalent. The top-level mutants
-  run on the one-site build to save time.
+  equivalent by reasoning, and m001 and m027 are proved equivalent. The top-level mutants
+  run on the one-site build to save time. Each mutant copy is built as the
+  unchanged tree was, so that only the model file its change touches is
+  compiled again and the rest comes from the compiler cache.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
@@ -348,10 +356,12 @@ the figures and what no test reaches.
   900 s.
 - The equivalence proofs compare registers freely and one way, and see the
   RAM macros only at their pins. The checker makes no clock-crossing check, so
-  the thermal trip synchronizer is not judged by it. A deliberately broken
-  netlist (one gate changed, not kept) ended without an answer at a 1,200 s
-  budget rather than with a counterexample, which `make eqcheck` counts as a
-  failure.
+  the thermal trip synchronizer is not judged by it. Two deliberately broken
+  copies of the reduced netlist (one gate changed, and a throttle output tied
+  low, neither kept) each ended without an answer after 850 s to 1,200 s
+  rather than with a counterexample. `make eqcheck` counts that as a failure,
+  but the checker names no fault to debug from. `make eqcheck-routed` needs
+  `make pnr` to have run with the same BUILD.
 - The flat netlist of `make synth` is not proved whole. The proof of
   wk_goertzel alone took 583 s and 6.8 GB.
 - The gate-level test runs without timing, drives known values on every input
