@@ -42,14 +42,14 @@ ROUTED_STAGES ?= $(ROUTED_BUILD)/synth/stages
 ROUTED_FILES ?= $(ROUTED_BUILD)/design.f
 ROUTED_KEYS ?=
 
-.PHONY: eqcheck gate eqcheck-reduced eqcheck-routed eqcheck-default
+.PHONY: equiv gate equiv-reduced equiv-routed equiv-default
 
-eqcheck: eqcheck-reduced eqcheck-routed eqcheck-default
+equiv: equiv-reduced equiv-routed equiv-default
 	@cat $(GATE_DIR)/reduced/eq/summary.txt $(GATE_DIR)/routed/eq/summary.txt
 
-eqcheck-reduced: $(GATE_DIR)/reduced/eq/pass
-eqcheck-routed: $(GATE_DIR)/routed/eq/pass
-eqcheck-default: $(GATE_DEFAULT_ITEMS:%=$(GATE_DIR)/%/eq/pass)
+equiv-reduced: $(GATE_DIR)/reduced/eq/pass
+equiv-routed: $(GATE_DIR)/routed/eq/pass
+equiv-default: $(GATE_DEFAULT_ITEMS:%=$(GATE_DIR)/%/eq/pass)
 	@cat $(GATE_DIR)/default_*/eq/summary.txt
 	@awk '{ cells += $$2; seconds += $$4 } END { printf "default: %d cells in %d netlists, %d s\n", cells, NR, seconds }' \
 	  $(GATE_DIR)/default_*/eq/summary.txt

@@ -88,7 +88,7 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | `make formal` | SymbiYosys proofs under dv/formal, then the proof wrappers' checks and the allocator's pass invariants in the simulator. Not in CI. |
 | `make synth` | Synthesis of the default build at the slow corner, with the worst slack of each unit. Not in CI. |
 | `make pnr` | Synthesis and layout of the whole design at a reduced size in the stock ASAP7 flow, with checks of routing, DRC and timing at both corners. Not in CI. |
-| `make eqcheck` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
+| `make equiv` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
 | `make gate` | The reduced build's synthesized netlist simulated from unknown state with the ASAP7 cell models: reset, register reads and a first-droop crossing. `make gate-routed` runs the routed netlist. Not in CI. |
 | `make coverage` | Line, branch and cover-point coverage of the RTL over the test list, with every model built again by Verilator with coverage. Not in CI. |
 | `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs and the capping steps. |
@@ -132,9 +132,9 @@ estimate, each of which was proved equal to the logic it replaced. The other
 | Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 104,174 cells and the 2 RAM macros at 44.5% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
 | Setup slack after layout, slow corner (WC) | no negative slack | +199.4 ps (an input path), total 0 | `make pnr` |
 | Hold slack after layout, fast corner (BC) | no negative slack | +5.6 ps, total 0 (+37.2 ps at WC) | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 82,062 cells, 159 s | `make eqcheck` (`eqcheck-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 104,176 cells with the 2 RAM macros, 124 s | `make eqcheck` (`eqcheck-routed`) |
-| Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 426,731 cells in 12 netlists, all equivalent in 861 s (wk_goertzel 210,647 cells in 583 s) | `make eqcheck` (`eqcheck-default`) |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 82,062 cells, 159 s | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 104,176 cells with the 2 RAM macros, 124 s | `make equiv` (`equiv-routed`) |
+| Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 426,731 cells in 12 netlists, all equivalent in 861 s (wk_goertzel 210,647 cells in 583 s) | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
 | Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 98.4% of line points (788 of 801, Verilator counting a block of statements as one point) and 98.6% of branch points (897 of 910), over the 174 passing tests of the list before the detection floor; every unit at or above 92.6%; 51 of 52 cover points hit, so the target fails | `make coverage` |
@@ -201,7 +201,7 @@ through the register decode, and the clock tree's latency at WC is 65 to
 
 ## Sign-off checks
 
-`make eqcheck` proves each netlist equal to the RTL with the team's
+`make equiv` proves each netlist equal to the RTL with the team's
 equivalence checker, with the synthesis stages as hints and the RAM macros
 compared at their pins. Only a proof that ends equivalent passes, and a
 time-out or no answer fails. The default build is too large for one proof, so
@@ -359,8 +359,8 @@ the figures and what no test reaches.
   the thermal trip synchronizer is not judged by it. Two deliberately broken
   copies of the reduced netlist (one gate changed, and a throttle output tied
   low, neither kept) each ended without an answer after 850 s to 1,200 s
-  rather than with a counterexample. `make eqcheck` counts that as a failure,
-  but the checker names no fault to debug from. `make eqcheck-routed` needs
+  rather than with a counterexample. `make equiv` counts that as a failure,
+  but the checker names no fault to debug from. `make equiv-routed` needs
   `make pnr` to have run with the same BUILD.
 - The flat netlist of `make synth` is not proved whole. The proof of
   wk_goertzel alone took 583 s and 6.8 GB.
