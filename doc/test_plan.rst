@@ -365,9 +365,9 @@ Figures
 ~~~~~~~
 
 These figures were measured with the builds and runner of ``make coverage``
-on commit 99fc6cf, before the RTL changes that followed it in the CORDIC,
+on commit 6ca6c15, before the RTL changes that followed it in the CORDIC,
 the detection floor, the event log, the sweep and telemetry. They were not
-measured again on the final RTL of commit 19b9bc3. To let every kind of test run early,
+measured again on the final RTL of commit 97a955d. To let every kind of test run early,
 the runner was given the test list in three batches of names (``--only``),
 and the report merges all three. It counts 174 of the 175 tests, every one
 that passed. ``tb_spectrum.13`` failed as a known issue and is left out. The
