@@ -283,6 +283,10 @@ the figures and what no test reaches.
   simulator, which ran the whole design 8 to 13 times slower
   ([tools/README.rst](tools/README.rst)). The unit testbenches still use the
   team simulator.
+- CI runs `make lint test elab mutants` and leaves out `make coverage` and
+  `make formal`, which the requirements add once every unit runs at the top
+  level. A full coverage run took about two hours on a shared machine and
+  `make formal` 506 s, so the two would take CI far past its half-hour aim.
 - In a fresh clone the test and mutant runners have no earlier run times, so
   they start in list order and a long test or mutant can end last. The mutant
   copies hit the compiler cache only when the build folder is inside the tree
