@@ -122,10 +122,10 @@ estimate, each of which was proved equal to the logic it replaced. The other
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 198 tests: 197 passed and `tb_spectrum.13` failed as a known issue, built and run in 377 s | `make test` |
+| Unit and top-level tests | all pass | 198 tests: 197 passed and `tb_spectrum.13` failed as a known issue, built and run in 277 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (m027 under held sweep settings), 2 waived as equivalent, in 100 s | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (m027 under held sweep settings), 2 waived as equivalent, in 82 s | `make mutants` |
 | Size at the slow corner | none given | 435,140 cells (93,102 registers), 60,443.3 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +107.8 ps by the synthesis tool's own timer, in the DVFS sequencers' timeout counters; +681.7 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
 | Hold slack, fast corner | no negative slack | +3.6 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
@@ -143,7 +143,7 @@ estimate, each of which was proved equal to the logic it replaced. The other
 | Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction for one core's two buckets, fed as the damping unit feeds them | `make formal` (`damp`) |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 8 min 8 s on 8 cores, with another job using about one and a half cores for part of the run.
+`.ci/run` passed from a fresh clone with an empty HOME in 6 min 9 s on 8 cores.
 
 Synthesis of the default build (`make synth`) gives these figures per unit.
 The tool builds for 1,950 ps and its timer checks the constraints' 2,500 ps.
