@@ -211,6 +211,25 @@ void PowerMonitor::run(uint64_t cycles, uint64_t interval) {
   }
 }
 
+// Load step under the short limiter
+
+uint64_t run_short_limit_step(Context& ctx, PowerMonitor& monitor, const PowerSetup& setup, double before,
+                              double after, int reports, const std::function<void()>& step) {
+  const uint64_t window = window_cycles(setup.window_short);
+  const uint64_t interval = window / static_cast<uint64_t>(reports);
+
+  // Settle with the limiter off. Its integrator then follows the ceiling, as it would in a long steady
+  // state below the limit, and the limiter is enabled at the strobe of the step.
+  monitor.run(static_cast<uint64_t>(before * window), interval);
+  ctx.write_ok(cap_limit_addr(0), watts_to_units(setup.pl_short_w) | kCapEnable);
+  commit_loop(ctx);
+  ctx.wait_strobe();
+  const uint64_t step_cycle = ctx.cycle();
+  step();
+  monitor.run(static_cast<uint64_t>(after * window), interval);
+  return step_cycle;
+}
+
 // Settling after a step
 
 Settling settling_of(const std::vector<PowerSample>& samples, uint64_t step_cycle, uint64_t window, double limit,

@@ -4,6 +4,7 @@
 #include <array>
 #include <cmath>
 #include <cstdint>
+#include <functional>
 #include <string>
 #include <vector>
 
@@ -154,6 +155,12 @@ class PowerMonitor {
 };
 
 const char* binding_name(int binding);
+
+// Runs before * window on the present load with the short limiter off, enables the limiter at the next
+// strobe, calls step in that cycle and runs after * window more, sampling reports times a window.
+// Returns the cycle of the step.
+uint64_t run_short_limit_step(Context& ctx, PowerMonitor& monitor, const PowerSetup& setup, double before,
+                              double after, int reports, const std::function<void()>& step);
 
 // Settling of the short-window average after a step, from the monitor's samples
 struct Settling {

@@ -33,17 +33,12 @@ void cap_step(wk::Context& ctx) {
   PassCheck passes(ctx);
   passes.armed = true;
 
-  // Settle on the low load with the limiter off. Its integrator then follows the ceiling, as it would
-  // in a long steady state below the limit, and the limiter is enabled at the strobe of the step.
+  // Settle on the low load, then step with the limiter on
   PowerMonitor monitor(ctx, setup);
-  monitor.run(static_cast<uint64_t>(before * window), window / static_cast<uint64_t>(reports));
-  ctx.write_ok(cap_limit_addr(0), watts_to_units(setup.pl_short_w) | kCapEnable);
-  commit_loop(ctx);
-  ctx.wait_strobe();
-  const uint64_t step_cycle = ctx.cycle();
-  cores.set_load(load_to);
-  ctx.info("load step to %.2f, short limiter on", load_to);
-  monitor.run(static_cast<uint64_t>(after * window), window / static_cast<uint64_t>(reports));
+  const uint64_t step_cycle = run_short_limit_step(ctx, monitor, setup, before, after, reports, [&]() {
+    cores.set_load(load_to);
+    ctx.info("load step to %.2f, short limiter on", load_to);
+  });
 
   ctx.info("%llu passes equal to the reference allocation of their inputs, %llu of them with the budget below the "
            "demand, %llu passes differ",

@@ -91,16 +91,12 @@ void cap_step_mixed(Context& ctx) {
   ctx.wait_strobe();
   passes.armed = true;
 
-  // Settle on the low load, then enable the limiter at the strobe of the step
+  // Settle on the low load, then step with the limiter on
   PowerMonitor monitor(ctx, setup);
-  monitor.run(static_cast<uint64_t>(before * window), window / static_cast<uint64_t>(reports));
-  ctx.write_ok(cap_limit_addr(0), watts_to_units(setup.pl_short_w) | kCapEnable);
-  commit_loop(ctx);
-  ctx.wait_strobe();
-  const uint64_t step_cycle = ctx.cycle();
-  for (int c = 0; c < kNumCores; ++c) cores.set_load(c, load_to[domain_of_core(c)]);
-  ctx.info("load step, short limiter on");
-  monitor.run(static_cast<uint64_t>(after * window), window / static_cast<uint64_t>(reports));
+  const uint64_t step_cycle = run_short_limit_step(ctx, monitor, setup, before, after, reports, [&]() {
+    for (int c = 0; c < kNumCores; ++c) cores.set_load(c, load_to[domain_of_core(c)]);
+    ctx.info("load step, short limiter on");
+  });
 
   // Allocation of the last pass per domain
   for (int d = 0; d < kNumDomains; ++d) {
