@@ -564,14 +564,28 @@ word LSB and reads as the power word ``floor(A / 128)``. With ``k`` the
 computed exactly, and a restart sets it to ``128 * X``. ``SHIFT`` 0 therefore
 follows every word at once. Every average is 0 and stopped after reset.
 
+A bin result is marked when its block is the first to run after an apply that
+changed the bin's word or its ``ENABLE``, that is when the word or the
+``ENABLE`` in force for the block differs from the one in force for the block
+before it. The block that begins at the apply edge is that block, and the
+block that ends at the apply edge is not. A commit, a sweep load and a sweep's
+return to the committed word are all applies (see `Settings and apply`_), and
+an apply that leaves a bin's word and ``ENABLE`` as they were does not mark its
+results. Only the first round of the new settings is marked, whether or not
+its block is valid.
+
 A bin result is taken when its ``OK`` bit is set and its site is not in fault
-in cycle ``r``. A taken result restarts the bin's average when the average is
-stopped or when ``W`` differs from the word of the bin's last taken result, and
-otherwise updates it, with the ``SHIFT`` of cycle ``r``. The average then runs,
-and it changes at the edge of cycle ``r + 2``. A result that is not taken
-changes nothing. A bin's average thus restarts with the first result of a new
-word, which is the first result that carries the tag of the apply that set the
-word.
+in cycle ``r``. A taken result restarts the bin's average when the result is
+marked, when the average is stopped or when ``W`` differs from the word of the
+bin's last taken result, and otherwise updates it, with the ``SHIFT`` of cycle
+``r``. The average then runs, and it changes at the edge of cycle ``r + 2``. A
+marked result that is not taken stops the average at the edge of cycle
+``r + 2``. Any other result that is not taken changes nothing. A stopped
+average keeps its value, and ``RES_AVG`` reads it, until a taken result
+restarts it. A bin's average thus starts afresh with the first taken result
+after any apply that changed its word or ``ENABLE``, even when only invalid
+blocks, or blocks of its site in fault, come between. Marks do not touch the
+wideband average.
 
 A site's wideband word is taken when its valid bit is set and the site is not
 in fault in cycle ``w``. It restarts the wideband average when that is stopped
@@ -598,8 +612,9 @@ With ``SET_LIMIT = max(SET_COUNT, 1)`` and
 ``CLEAR_LIMIT = max(CLEAR_COUNT, 1)``, the first of these rules that applies
 decides:
 
-1. The site was in fault in cycle ``w``. Nothing of the site changes in this
-   round.
+1. The site was in fault in cycle ``w``. If the bin's result of the round was
+   marked, its flag and ``C`` are cleared. Nothing else of the site changes in
+   this round.
 2. The bin is the swept bin of a sweep that was running in cycle ``w``. Its
    flag and ``C`` are cleared.
 3. The site's wideband word of the round was valid and the bin's ``OK`` bit was
@@ -613,7 +628,23 @@ decides:
    ``D < CLEAR_THRESH`` or the bin is not above the floor, and is cleared
    otherwise, and when ``C`` reaches ``CLEAR_LIMIT`` the flag clears and ``C``
    is cleared.
-5. Otherwise nothing changes.
+5. The bin's result of the round was marked. Its flag and ``C`` are cleared.
+6. Otherwise nothing changes.
+
+Every marked bin therefore ends the round with its flag and ``C`` cleared,
+except that a taken result of rule 4 can count once from zero, and set the
+flag in that round when ``SET_LIMIT`` is 1. The clearing takes place at the
+edge of cycle ``w + 4 + b`` of the first round of the new settings, and not at
+the apply edge itself. When the block that begins at the apply edge ends at
+the edge of cycle ``t``, that round has ``r = t + 24 + b`` and
+``w = t + 24 + NUM_BINS``. The round of the block that ends at the apply edge ran
+with the old word and ``ENABLE`` and is handled by the rules above as any
+other round. Until the clearing edge ``RES_BIN_FLAGS`` and ``RES_AVG[16]``
+read the old flag, and from the next cycle they read 0, or 1 when rule 4 set
+the flag again. ``RES_AVG[15:0]``
+reads the old average until the edge of cycle ``r + 2``, and from the next
+cycle the restarted average, or the old value again when the average stopped.
+Clearing a bin flag raises no event, log entry or interrupt of its own.
 
 Both comparisons are strict, and the thresholds are signed power words. With
 ``CLEAR_THRESH`` below ``SET_THRESH`` the gap between them is the hysteresis.
@@ -634,8 +665,12 @@ bin flags. A site flag that rises there gives a one-cycle set event in cycle
 Bins that set and clear in one round give no event when the OR is unchanged.
 A set event sets the ``RESONANCE`` interrupt status and is logged as
 ``EVENT_RES_SET`` with the site as its index, and a clear event is logged as
-``EVENT_RES_CLEAR``. While a site is in fault its bin flags, counts and site
-flag hold.
+``EVENT_RES_CLEAR`` and sets no interrupt status. While a site is in fault its
+bin flags, counts and site flag hold, except that a marked bin's flag and
+``C`` clear (rule 1). The site flag then takes the OR at the edge of cycle
+``w + 4 + NUM_BINS`` as in any round, so a site whose last flagged bin was
+marked gives a clear event in cycle ``w + 5 + NUM_BINS``, in fault or not, and
+the damping unit sees the site flag fall as after any clear event.
 
 The averages of a round are all written by the edge of cycle ``w + 1`` (the
 wideband average by ``w + 2``), and nothing moves them until cycle ``r + 2`` of
@@ -674,10 +709,15 @@ the swept site as index and the peak power as data. ``SWEEP_PEAK_WORD`` and
 ``SWEEP_PEAK_POWER`` hold the peak until the next start.
 
 While a sweep runs, the swept bin raises no flag (rule 2), its average
-restarts at every step because its word changes, and a write to
+restarts at every step because its word changes and its results are marked,
+and a write to
 ``SWEEP_CTRL``, ``SWEEP_START``, ``SWEEP_STEP`` or ``SWEEP_COUNT`` completes
 with ``PSLVERR`` and changes nothing. After the end the bin returns to its
-committed word as `Settings and apply`_ describes. Enable the bin you sweep in
+committed word as `Settings and apply`_ describes. That return marks the
+first round of the committed word when the word differs from the last sweep
+word, so the bin's average restarts and its flag starts from clear. Marks play
+no part in the sweep itself: a marked result counts toward the peak as any
+other. Enable the bin you sweep in
 its ``BIN_WORD``, because results with the ``OK`` bit clear do not count. A
 reset ends a sweep with no done event.
 
@@ -704,12 +744,22 @@ Requests that meet
        if the fault holds in cycle ``w``.
    * - A commit that changes the swept bin's word during a sweep
      - The bin keeps the sweep word. The committed word is used after the
-       sweep.
+       sweep. The word in force does not change, so the commit does not mark
+       the bin unless it changes its ``ENABLE``.
    * - A block length change or an invalid block during a sweep
      - The steps still count blocks. Invalid results do not count.
-   * - A bin's word changes while its flag is set
-     - The first result of the new word clears the flag (rule 4), which can
-       give a clear event for the site.
+   * - A bin's word or ``ENABLE`` changes while its flag is set
+     - The first round of the new settings is marked and clears the flag
+       (rules 1 to 5), which gives a clear event for the site when no other
+       bin of the site is flagged.
+   * - A bin disabled by one apply and enabled again by the next, with only
+       invalid blocks, or blocks in fault, between them
+     - Both applies mark the bin. The first round after the second apply
+       clears its flag and ``C`` and stops its average (or restarts it when
+       its result is taken), so the bin starts afresh. The average does not
+       carry over from before the first apply.
+   * - A commit that changes neither the word nor the ``ENABLE`` of a bin
+     - The bin is not marked. Its average and flag go on.
    * - A write to ``SWEEP_CTRL``, ``SWEEP_START``, ``SWEEP_STEP`` or
        ``SWEEP_COUNT`` as a sweep ends
      - The write completes with ``PSLVERR`` when ``SWEEP_CMD`` reads 1 in its
