@@ -43,6 +43,7 @@ module wk_goertzel
     output logic                        o_res_valid,
     output logic        [    BIN_W-1:0] o_res_bin,
     output bin_result_t [NUM_SITES-1:0] o_res,
+    output logic        [NUM_SITES-1:0] o_res_changed,
     output logic                        o_wide_valid,
     output log_power_t  [NUM_SITES-1:0] o_wide_power,
     output logic        [NUM_SITES-1:0] o_wide_ok,
@@ -165,7 +166,11 @@ module wk_goertzel
   logic        [    NUM_SITES-1:0]            snap_valid_r;
   freq_word_t  [  NUM_ENTRIES-1:0]            snap_word_r;
   logic        [  NUM_ENTRIES-1:0]            snap_enable_r;
+  logic        [  NUM_ENTRIES-1:0]            snap_changed_r;
   logic        [    NUM_SITES-1:0]            fault_seen_r;
+
+  // Bins whose word or enable the last boundary changed
+  logic        [  NUM_ENTRIES-1:0]            changed_r;
 
   // Site results
   logic        [    NUM_SITES-1:0]            site_valid;
@@ -176,6 +181,7 @@ module wk_goertzel
   logic                                       res_valid_r;
   logic        [        BIN_W-1:0]            res_bin_r;
   bin_result_t [    NUM_SITES-1:0]            res_r;
+  logic        [    NUM_SITES-1:0]            res_changed_r;
   logic                                       wide_valid_r;
   log_power_t  [    NUM_SITES-1:0]            wide_power_r;
   logic        [    NUM_SITES-1:0]            wide_ok_r;
@@ -538,6 +544,7 @@ module wk_goertzel
       snap_valid_r <= '0;
       snap_word_r <= '0;
       snap_enable_r <= '0;
+      snap_changed_r <= '0;
       fault_seen_r <= '0;
     end else if (boundary) begin
       snap_block_log_r <= cfg_r.block_log;
@@ -546,9 +553,23 @@ module wk_goertzel
       snap_valid_r <= ~(fault_seen_r | i_site_fault) & {NUM_SITES{!first_block_r}};
       snap_word_r <= word_r;
       snap_enable_r <= enable_r;
+      snap_changed_r <= changed_r;
       fault_seen_r <= '0;
     end else begin
       fault_seen_r <= fault_seen_r | i_site_fault;
+    end
+  end
+
+  // Compare the new settings with the snapshot of the old ones in the cycle
+  // after the boundary, which keeps the compare off the apply decision path
+  for (genvar entry = 0; entry < NUM_ENTRIES; entry++) begin : g_changed
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        changed_r[entry] <= 1'b0;
+      end else if (boundary_r) begin
+        changed_r[entry] <= (word_r[entry] != snap_word_r[entry]) ||
+            (enable_r[entry] != snap_enable_r[entry]);
+      end
     end
   end
 
@@ -599,6 +620,7 @@ module wk_goertzel
     if (!i_rst_n) begin
       res_bin_r <= '0;
       res_r <= '0;
+      res_changed_r <= '0;
       wide_power_r <= '0;
       wide_ok_r <= '0;
       wide_tag_r <= '0;
@@ -610,6 +632,7 @@ module wk_goertzel
           res_r[site].word <= snap_word_r[site*NUM_BINS+32'(site_index[0])];
           res_r[site].tag <= snap_tag_r;
           res_r[site].ok <= snap_valid_r[site] && snap_enable_r[site*NUM_BINS+32'(site_index[0])];
+          res_changed_r[site] <= snap_changed_r[site*NUM_BINS+32'(site_index[0])];
         end
       end
       if (site_wide_valid[0]) begin
@@ -633,6 +656,7 @@ module wk_goertzel
   assign o_res_valid = res_valid_r;
   assign o_res_bin = res_bin_r;
   assign o_res = res_r;
+  assign o_res_changed = res_changed_r;
   assign o_wide_valid = wide_valid_r;
   assign o_wide_power = wide_power_r;
   assign o_wide_ok = wide_ok_r;
@@ -738,6 +762,14 @@ module wk_goertzel
   // The tag moves only at a boundary
   assert property (@(posedge i_clk) !i_rst_n || !any_apply || boundary)
   else $error("apply away from a boundary");
+
+  // A block is marked changed only after an apply at its start
+  assert property (@(posedge i_clk) !i_rst_n || !(boundary && boundary_r))
+  else $error("boundaries on consecutive edges");
+
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+                   boundary && !any_apply |=> ##1 (changed_r == '0))
+  else $error("bin marked changed at a boundary with no apply");
 `endif
 
 endmodule

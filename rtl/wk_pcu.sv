@@ -137,6 +137,7 @@ module wk_pcu
   logic                                                     res_valid;
   logic                [           BIN_W-1:0]               res_bin;
   bin_result_t         [       NUM_SITES-1:0]               res;
+  logic                [       NUM_SITES-1:0]               res_changed;
   logic                                                     wide_valid;
   log_power_t          [       NUM_SITES-1:0]               wide_power;
   logic                [       NUM_SITES-1:0]               wide_ok;
@@ -297,6 +298,7 @@ module wk_pcu
       .o_res_valid    (res_valid),
       .o_res_bin      (res_bin),
       .o_res          (res),
+      .o_res_changed  (res_changed),
       .o_wide_valid   (wide_valid),
       .o_wide_power   (wide_power),
       .o_wide_ok      (wide_ok),
@@ -312,6 +314,7 @@ module wk_pcu
       .i_res_valid       (res_valid),
       .i_res_bin         (res_bin),
       .i_res             (res),
+      .i_res_changed     (res_changed),
       .i_wide_valid      (wide_valid),
       .i_wide_power      (wide_power),
       .i_wide_ok         (wide_ok),

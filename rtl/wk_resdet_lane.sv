@@ -14,6 +14,7 @@ module wk_resdet_lane
     input  log_power_t                     i_res_power,
     input  freq_word_t                     i_res_word,
     input  logic                           i_res_ok,
+    input  logic                           i_res_changed,
     input  logic        [EWMA_SHIFT_W-1:0] i_shift,
     input  logic                           i_wide_valid,
     input  log_power_t                     i_wide_power,
@@ -51,6 +52,7 @@ module wk_resdet_lane
   logic       [    NUM_BINS-1:0] ok_round_r;
   logic       [    NUM_BINS-1:0] taken_round_r;
   logic       [    NUM_BINS-1:0] restart_round_r;
+  logic       [    NUM_BINS-1:0] changed_round_r;
 
   // Averaging pipe
   logic                          take_valid_r;
@@ -58,6 +60,7 @@ module wk_resdet_lane
   log_power_t                    take_power_r;
   freq_word_t                    take_word_r;
   logic                          take_ok_r;
+  logic                          take_changed_r;
   logic                          take_fault_r;
   logic       [EWMA_SHIFT_W-1:0] take_shift_r;
   logic                          take_accept;
@@ -68,6 +71,7 @@ module wk_resdet_lane
   logic                          step_ok_r;
   logic                          step_accept_r;
   logic                          step_restart_r;
+  logic                          step_changed_r;
   diff_t                         step_diff_r;
   log_power_t                    step_power_r;
   freq_word_t                    step_word_r;
@@ -98,6 +102,7 @@ module wk_resdet_lane
   logic                          check_restart_r;
   logic                          check_disabled_r;
   logic                          check_swept_r;
+  logic                          check_changed_r;
   logic                          finish_r;
   logic                          site_flag_r;
   logic                          set_event_r;
@@ -118,7 +123,8 @@ module wk_resdet_lane
     take_bin_r   <= i_res_bin;
     take_power_r <= i_res_power;
     take_word_r  <= i_res_word;
-    take_ok_r    <= i_res_ok;
+    take_ok_r      <= i_res_ok;
+    take_changed_r <= i_res_changed;
     take_fault_r <= i_site_fault;
     take_shift_r <= i_shift;
   end
@@ -140,7 +146,8 @@ module wk_resdet_lane
     step_bin_r     <= take_bin_r;
     step_ok_r      <= take_ok_r;
     step_accept_r  <= take_accept;
-    step_restart_r <= take_restart;
+    step_restart_r <= take_restart || take_changed_r;
+    step_changed_r <= take_changed_r;
     step_diff_r    <= take_diff;
     step_power_r   <= take_power_r;
     step_word_r    <= take_word_r;
@@ -240,6 +247,7 @@ module wk_resdet_lane
     check_restart_r  <= restart_round_r[pass_bin_r];
     check_disabled_r <= wide_ok_r && !ok_round_r[pass_bin_r];
     check_swept_r    <= i_swept && (i_swept_bin == pass_bin_r);
+    check_changed_r  <= changed_round_r[pass_bin_r];
   end
 
   assign set_limit   = (i_round_cfg.set_count == '0) ? count_t'(1) : i_round_cfg.set_count;
@@ -256,11 +264,13 @@ module wk_resdet_lane
       ok_round_r      <= '0;
       taken_round_r   <= '0;
       restart_round_r <= '0;
+      changed_round_r <= '0;
     end else begin
       if (step_valid_r) begin
         ok_round_r[step_bin_r]      <= step_ok_r;
         taken_round_r[step_bin_r]   <= step_accept_r;
         restart_round_r[step_bin_r] <= step_accept_r && step_restart_r;
+        changed_round_r[step_bin_r] <= step_changed_r;
         if (step_accept_r) begin
           has_avg_r[step_bin_r] <= 1'b1;
           word_r[step_bin_r]    <= step_word_r;
@@ -269,11 +279,19 @@ module wk_resdet_lane
           end else begin
             avg_r[step_bin_r] <= avg_t'(diff_t'(avg_r[step_bin_r]) + (step_diff_r >>> step_shift_r));
           end
+        end else if (step_changed_r) begin
+          has_avg_r[step_bin_r] <= 1'b0;
         end
       end
 
-      if (check_valid_r && !frozen_r) begin
-        if (check_swept_r) begin
+      // A bin whose word or enable changed starts the round clear, in fault too
+      if (check_valid_r) begin
+        if (frozen_r) begin
+          if (check_changed_r) begin
+            flag_r[check_bin_r]  <= 1'b0;
+            count_r[check_bin_r] <= '0;
+          end
+        end else if (check_swept_r) begin
           flag_r[check_bin_r]  <= 1'b0;
           count_r[check_bin_r] <= '0;
         end else if (check_disabled_r) begin
@@ -308,6 +326,9 @@ module wk_resdet_lane
           end
           flag_r[check_bin_r]  <= flag;
           count_r[check_bin_r] <= count;
+        end else if (check_changed_r) begin
+          flag_r[check_bin_r]  <= 1'b0;
+          count_r[check_bin_r] <= '0;
         end
       end
     end
@@ -354,6 +375,25 @@ module wk_resdet_lane
 
   a_wide_after_bins :
   assert property (@(posedge i_clk) !i_rst_n || !(i_wide_valid && i_res_valid));
+
+  // A changed bin restarts on a taken result and stops on any other
+  a_changed_average :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      step_valid_r && step_changed_r |=>
+      (has_avg_r[$past(step_bin_r)] == $past(step_accept_r)) &&
+      (!$past(step_accept_r) || (avg_r[$past(step_bin_r)] == (avg_t'($past(step_power_r)) <<< AVG_FRAC))));
+
+  // A changed bin leaves the pass with its flag and count clear unless a
+  // taken result counted once from zero
+  a_changed_clears :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r && check_changed_r && (frozen_r || check_swept_r || !check_taken_r) |=>
+      !flag_r[$past(check_bin_r)] && (count_r[$past(check_bin_r)] == '0));
+
+  a_changed_counts_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      check_valid_r && check_changed_r && check_taken_r |->
+      check_restart_r ##1 (count_r[$past(check_bin_r)] <= count_t'(1)));
 `endif
 
 endmodule
