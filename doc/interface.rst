@@ -1852,7 +1852,8 @@ Global region, 0x0000
    * - 0x004
      - ``BUILD``
      - RO
-     - [7:0] NUM_CORES, [15:8] NUM_SITES, [23:16] NUM_BINS
+     - [7:0] NUM_CORES, [15:8] NUM_SITES, [23:16] NUM_BINS;
+       [27:24] ``MINOR`` 0; [31:28] ``MAJOR`` 1
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
@@ -1878,6 +1879,12 @@ Global region, 0x0000
      - ``THERMAL``
      - RO
      - [0] synchronized ``i_therm_trip``
+
+``BUILD`` tells software which design it runs on. Its lower three bytes give
+the build's sizes, and ``MAJOR`` and ``MINOR`` give the release of this
+specification that the design implements, so this release reads 0x10 in
+``BUILD[31:24]`` (release 1.0). Both are constants of the design and do not
+depend on the build.
 
 Sense region, 0x1000
 ^^^^^^^^^^^^^^^^^^^^
