@@ -120,13 +120,13 @@ module wk_resdet_lane
   end
 
   always_ff @(posedge i_clk) begin
-    take_bin_r   <= i_res_bin;
-    take_power_r <= i_res_power;
-    take_word_r  <= i_res_word;
+    take_bin_r     <= i_res_bin;
+    take_power_r   <= i_res_power;
+    take_word_r    <= i_res_word;
     take_ok_r      <= i_res_ok;
     take_changed_r <= i_res_changed;
-    take_fault_r <= i_site_fault;
-    take_shift_r <= i_shift;
+    take_fault_r   <= i_site_fault;
+    take_shift_r   <= i_shift;
   end
 
   // Decide restart and form the step toward the new power
@@ -376,24 +376,44 @@ module wk_resdet_lane
   a_wide_after_bins :
   assert property (@(posedge i_clk) !i_rst_n || !(i_wide_valid && i_res_valid));
 
+  // The step and the pass of the last cycle, for the checks of a changed bin
+  logic                   after_step_r;
+  logic                   after_accept_r;
+  logic       [BIN_W-1:0] after_step_bin_r;
+  log_power_t             after_power_r;
+  logic                   after_check_r;
+  logic                   after_counted_r;
+  logic       [BIN_W-1:0] after_check_bin_r;
+
+  always_ff @(posedge i_clk) begin
+    after_step_r      <= step_valid_r && step_changed_r;
+    after_accept_r    <= step_accept_r;
+    after_step_bin_r  <= step_bin_r;
+    after_power_r     <= step_power_r;
+    after_check_r     <= check_valid_r && check_changed_r;
+    after_counted_r   <= check_taken_r && !frozen_r && !check_swept_r;
+    after_check_bin_r <= check_bin_r;
+  end
+
   // A changed bin restarts on a taken result and stops on any other
   a_changed_average :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      step_valid_r && step_changed_r |=>
-      (has_avg_r[$past(step_bin_r)] == $past(step_accept_r)) &&
-      (!$past(step_accept_r) || (avg_r[$past(step_bin_r)] == (avg_t'($past(step_power_r)) <<< AVG_FRAC))));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_step_r |->
+      (has_avg_r[after_step_bin_r] == after_accept_r) &&
+      (!after_accept_r || (avg_r[after_step_bin_r] == (avg_t'(after_power_r) <<< AVG_FRAC))));
 
-  // A changed bin leaves the pass with its flag and count clear unless a
+  // A changed bin leaves the pass with its flag and count clear, unless a
   // taken result counted once from zero
   a_changed_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_valid_r && check_changed_r && (frozen_r || check_swept_r || !check_taken_r) |=>
-      !flag_r[$past(check_bin_r)] && (count_r[$past(check_bin_r)] == '0));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_check_r && !after_counted_r |->
+      !flag_r[after_check_bin_r] && (count_r[after_check_bin_r] == '0));
 
   a_changed_counts_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_check_r |->
+      count_r[after_check_bin_r] <= count_t'(1));
+
+  a_changed_restarts :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      check_valid_r && check_changed_r && check_taken_r |->
-      check_restart_r ##1 (count_r[$past(check_bin_r)] <= count_t'(1)));
+      check_valid_r && check_changed_r && check_taken_r |-> check_restart_r);
 `endif
 
 endmodule
