@@ -132,6 +132,10 @@ package wk_pkg;
   localparam logic [11:0] REG_THERMAL = 12'h020;
   localparam logic [31:0] ID_VALUE = 32'h574B_5043;
 
+  // Release in BUILD[31:24]
+  localparam logic [3:0] RELEASE_MAJOR = 4'd1;
+  localparam logic [3:0] RELEASE_MINOR = 4'd0;
+
   // Sense region offsets
   localparam int SENSE_SITE_STRIDE = 32;
   localparam logic [11:0] REG_SITE_CTRL = 12'h000;

@@ -179,6 +179,7 @@ module wk_regs
   global_reg_e                                   global_sel_r;
   logic                                          global_legal;
   logic        [ APB_DATA_W-1:0]                 global_value;
+  logic        [ APB_DATA_W-1:0]                 build_value;
   logic        [ APB_DATA_W-1:0]                 global_rdata_r;
   logic        [      IRQ_W-1:0]                 irq_status_r;
   logic        [      IRQ_W-1:0]                 irq_enable_r;
@@ -284,12 +285,15 @@ module wk_regs
     end
   end
 
+  // Release and build sizes
+  assign build_value = {RELEASE_MAJOR, RELEASE_MINOR, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)};
+
   // Select the read value
   always_comb begin
     global_value = '0;
     unique case (global_sel_r)
       GLOBAL_ID:           global_value = ID_VALUE;
-      GLOBAL_BUILD:        global_value = {8'd0, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)};
+      GLOBAL_BUILD:        global_value = build_value;
       GLOBAL_IRQ_STATUS:   global_value[IRQ_W-1:0] = irq_status_r;
       GLOBAL_IRQ_ENABLE:   global_value[IRQ_W-1:0] = irq_enable_r;
       GLOBAL_COMMIT:       global_value[1:0] = {loop_pending_r, i_spec_pending};
