@@ -29,6 +29,12 @@
 #define WK_PCU_BUILD_SITES_MASK          0x0000FF00u
 #define WK_PCU_BUILD_BINS_SHIFT          16u
 #define WK_PCU_BUILD_BINS_MASK           0x00FF0000u
+#define WK_PCU_BUILD_MINOR_SHIFT         24u
+#define WK_PCU_BUILD_MINOR_MASK          0x0F000000u
+#define WK_PCU_BUILD_MINOR_VALUE         0u
+#define WK_PCU_BUILD_MAJOR_SHIFT         28u
+#define WK_PCU_BUILD_MAJOR_MASK          0xF0000000u
+#define WK_PCU_BUILD_MAJOR_VALUE         1u
 #define WK_PCU_IRQ_STATUS                0x0008u
 #define WK_PCU_IRQ_ENABLE                0x000Cu
 #define WK_PCU_IRQ_MASK                  0x000007FFu
