@@ -2461,12 +2461,13 @@ core, domain or level.
        ``i_sweep_word``, ``i_sweep_active``
      - ``o_pending``, ``o_tag``, ``o_cfg_active``, ``o_decim_ratio``,
        ``o_decim_restart``, ``o_boundary``, ``o_block_count``,
-       ``o_res_valid``, ``o_res_bin``, ``o_res``, ``o_wide_valid``,
-       ``o_wide_power``, ``o_wide_ok``, ``o_wide_tag``
+       ``o_res_valid``, ``o_res_bin``, ``o_res``, ``o_res_changed``,
+       ``o_wide_valid``, ``o_wide_power``, ``o_wide_ok``, ``o_wide_tag``
    * - ``wk_resdet``
-     - ``i_res_valid``, ``i_res_bin``, ``i_res``, ``i_wide_valid``,
-       ``i_wide_power``, ``i_wide_ok``, ``i_wide_tag``, ``i_site_fault``,
-       ``i_boundary``, ``i_cfg``, ``i_sweep_cfg``, ``i_sweep_start``
+     - ``i_res_valid``, ``i_res_bin``, ``i_res``, ``i_res_changed``,
+       ``i_wide_valid``, ``i_wide_power``, ``i_wide_ok``, ``i_wide_tag``,
+       ``i_site_fault``, ``i_boundary``, ``i_cfg``, ``i_sweep_cfg``,
+       ``i_sweep_start``
      - ``o_site_flag``, ``o_bin_flag``, ``o_avg``, ``o_set_event``,
        ``o_clear_event``, ``o_sweep_load``, ``o_sweep_site``,
        ``o_sweep_bin``, ``o_sweep_word``, ``o_sweep_active``,
@@ -2505,7 +2506,8 @@ The spectrum path runs from ``wk_sense`` through ``wk_decim`` and
 drives ``o_decim_restart`` with the new ratio at an apply that changes it.
 Its results leave one bin per cycle, the same bin index at every site, with
 ``o_res_valid`` high, and the wideband word of each site follows with
-``o_wide_valid``. ``wk_cap`` drives ``i_budget`` of ``wk_alloc`` from
+``o_wide_valid``. ``o_res_changed`` is high beside a site's result when the
+result is marked (see `Averages`_). ``wk_cap`` drives ``i_budget`` of ``wk_alloc`` from
 registered values only, so a budget ceiling applied at a strobe edge is used
 by the pass that starts in the next cycle, as before.
 
