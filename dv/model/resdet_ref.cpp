@@ -81,6 +81,9 @@ void ResdetRef::reset() {
   sweep_start_ = sweep_step_ = 0;
   sweep_count_ = 1;
   bins_.assign(kNumSites, std::vector<Bin>(kNumBins));
+  ended_words_.assign(kNumSites * kNumBins, 0);
+  ended_enables_.assign(kNumSites * kNumBins, false);
+  swept_.assign(kNumSites * kNumBins, false);
   wide_.assign(kNumSites, Wide());
   site_flag_.assign(kNumSites, false);
   sweep_ = Sweep();
@@ -119,6 +122,11 @@ std::vector<std::string> ResdetRef::take_messages() {
   return out;
 }
 
+void ResdetRef::block_ended(const std::vector<uint32_t>& words, const std::vector<bool>& enables) {
+  ended_words_ = words;
+  ended_enables_ = enables;
+}
+
 void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
   set_events_ = clear_events_ = 0;
   sweep_done_ = false;
@@ -151,11 +159,26 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
     } else {
       for (int s = 0; s < kNumSites; ++s) {
         Bin& x = bins_[s][b];
+        const int entry = s * kNumBins + b;
+
+        // Marked when the word or enable in force differs from the block before
+        const bool enable = ended_enables_[entry];
+        x.marked = in.word[s] != x.block_word || enable != x.block_enable;
+        x.block_word = in.word[s];
+        x.block_enable = enable;
+        if (!swept_[entry] && in.word[s] != ended_words_[entry])
+          note("site " + std::to_string(s) + " bin " + std::to_string(b) + " result carries word " +
+               std::to_string(in.word[s]) + ", the block ran with committed word " +
+               std::to_string(ended_words_[entry]));
+        if (in.ok[s] && !enable)
+          note("site " + std::to_string(s) + " bin " + std::to_string(b) + " result has OK set with ENABLE clear");
+
         x.ok = in.ok[s];
         x.taken = in.ok[s] && !in.site_fault[s];
         x.restarted = false;
+        if (!x.taken && x.marked) at(cycle + 2, [this, s, b]() { bins_[s][b].running = false; });
         if (x.taken) {
-          x.restarted = !x.running || in.word[s] != x.last_word;
+          x.restarted = x.marked || !x.running || in.word[s] != x.last_word;
           const int32_t value = x.restarted ? 128 * static_cast<int32_t>(in.power[s]) : update(x.average, in.power[s], shift_);
           x.last_word = in.word[s];
           at(cycle + 2, [this, s, b, value]() {
@@ -204,7 +227,7 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
       } else if (!valid[s]) {
         at(cycle + 2, [this, s]() { wide_[s].running = false; });
       }
-      for (Bin& x : bins_[s]) x.taken = x.restarted = x.ok = false;
+      for (Bin& x : bins_[s]) x.taken = x.restarted = x.ok = x.marked = false;
     }
 
     // Flags, one bin per edge with the settings of this cycle
@@ -217,7 +240,13 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
         for (int s = 0; s < kNumSites; ++s) {
           Bin& x = bins_[s][b];
           const Bin& r = round[s][b];
-          if (fault[s]) continue;
+          if (fault[s]) {
+            if (r.marked) {
+              x.flag = false;
+              x.count = 0;
+            }
+            continue;
+          }
           if (sweeping && s == swept_site && b == swept_bin) {
             x.flag = false;
             x.count = 0;
@@ -245,6 +274,9 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
                 x.count = 0;
               }
             }
+          } else if (r.marked) {
+            x.flag = false;
+            x.count = 0;
           }
         }
       });
@@ -252,10 +284,9 @@ void ResdetRef::edge(const ResultInputs& in, uint64_t cycle) {
 
     // Site flags, then their events in the next cycle
     const uint64_t flags_due = cycle + 4 + kNumBins;
-    at(flags_due, [this, fault, flags_due]() {
+    at(flags_due, [this, flags_due]() {
       uint32_t rise = 0, fall = 0;
       for (int s = 0; s < kNumSites; ++s) {
-        if (fault[s]) continue;
         bool any = false;
         for (const Bin& x : bins_[s]) any = any || x.flag;
         if (any && !site_flag_[s]) rise |= 1u << s;
@@ -347,6 +378,7 @@ void ResdetRef::write(uint16_t offset, uint32_t data, uint64_t cycle) {
         sweep_.command = true;
         sweep_.site = sweep_site_;
         sweep_.bin = sweep_bin_;
+        swept_[sweep_site_ * kNumBins + sweep_bin_] = true;
         sweep_.dwell = std::max<uint32_t>(sweep_dwell_, 1);
         sweep_.count = std::max<uint32_t>(sweep_count_, 1);
         sweep_.start = sweep_start_;

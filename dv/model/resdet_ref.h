@@ -60,6 +60,10 @@ class ResdetRef {
   // is the timestamp of that cycle
   void edge(const ResultInputs& in, uint64_t cycle);
 
+  // Committed words and enables in force for the block that ended at this edge, one per
+  // site and bin; a sweep holds its bin's word apart from these, but never its enable
+  void block_ended(const std::vector<uint32_t>& words, const std::vector<bool>& enables);
+
   // Registers of the detection region
   bool mapped(uint16_t offset) const;
   bool write_legal(uint16_t offset, uint32_t data) const;
@@ -100,10 +104,14 @@ class ResdetRef {
     uint32_t last_word = 0;
     bool flag = false;
     uint32_t count = 0;
+    // Settings of the block before this round's, for the mark
+    uint32_t block_word = 0;
+    bool block_enable = false;
     // This round
     bool taken = false;
     bool restarted = false;
     bool ok = false;
+    bool marked = false;
   };
 
   struct Wide {
@@ -150,6 +158,9 @@ class ResdetRef {
   uint32_t sweep_count_ = 1;
 
   std::vector<std::vector<Bin>> bins_;
+  std::vector<uint32_t> ended_words_;
+  std::vector<bool> ended_enables_;
+  std::vector<bool> swept_;  // bins a sweep has held since reset
   std::vector<Wide> wide_;
   std::vector<bool> site_flag_;
   Sweep sweep_;

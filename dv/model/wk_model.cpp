@@ -4,6 +4,7 @@
 
 #include <algorithm>
 #include <cstdio>
+#include <optional>
 #include <sstream>
 
 namespace wk {
@@ -463,8 +464,16 @@ void Model::step(const PortSample& s) {
     }
   }
 
-  // Spectrum blocks and applies, before a write of this edge
+  // Spectrum blocks and applies, before a write of this edge; detection takes the settings the
+  // ending block ran with
+  const int64_t boundary_before = spectrum_.last_boundary();
+  std::optional<SpectrumRegs::Settings> ran;
+  if (spectrum_.pending()) ran = spectrum_.active();
   spectrum_.edge(static_cast<int64_t>(timestamp_));
+  if (spectrum_.last_boundary() != boundary_before) {
+    const SpectrumRegs::Settings& settings = ran ? *ran : spectrum_.active();
+    resdet_.block_ended(settings.words, settings.enables);
+  }
 
   if (write_now_) apply_write(apb_address_, apb_data_);
   write_now_ = false;
