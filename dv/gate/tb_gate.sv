@@ -370,7 +370,7 @@ module tb_gate;
 
     // Read reset values
     check_read("ID", ID, 32'h574B_5043);
-    check_read("BUILD", BUILD, {8'd0, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
+    check_read("BUILD", BUILD, {4'd1, 4'd0, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
     check_read("IRQ_STATUS", IRQ_STATUS, 32'h0000_0000);
     check_read("IRQ_ENABLE", IRQ_ENABLE, 32'h0000_0000);
     check_read("SITE_CAL", SITE_CAL, 32'h1000_0000);

@@ -12,6 +12,8 @@ namespace wk {
 namespace {
 
 constexpr int kMaxMessages = 20;
+constexpr uint32_t kReleaseMajor = 1;
+constexpr uint32_t kReleaseMinor = 0;
 constexpr uint32_t kCountMax = 65535;
 constexpr uint64_t kPeriod = 4000;
 constexpr uint64_t kPassBound = 1000;
@@ -1208,7 +1210,7 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
     case 0x0:
       switch (offset) {
         case 0x000: return 0x574B5043u;
-        case 0x004: return kNumCores | (kNumSites << 8) | (kNumBins << 16);
+        case 0x004: return kNumCores | (kNumSites << 8) | (kNumBins << 16) | (kReleaseMinor << 24) | (kReleaseMajor << 28);
         case 0x008: return irq_status_;
         case 0x00C: return irq_enable_;
         case 0x010: return (loop_pending_ ? 2u : 0u) | (spectrum_.pending() ? 1u : 0u);
