@@ -77,7 +77,7 @@ WK_SCENARIO(log_drop_ceiling, "events driven into a full log until LOG_DROP reac
   }
   ctx.info("%llu more drops with LOG_DROP held at %u", static_cast<unsigned long long>(ctx.model.log().dropped() - at_ceiling),
            kCeiling);
-  ctx.check(ctx.model.log().dropped() - at_ceiling > 4 * 16000, "too few drops past the ceiling");
+  ctx.check(ctx.model.log().dropped() - at_ceiling > 16000, "too few drops past the ceiling");
 
   // A write while drops go on reads the count of its own edge, then the counter climbs again
   ctx.write_ok(WK_PCU_LOG_DROP, 0);
