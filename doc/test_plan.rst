@@ -191,16 +191,55 @@ Detection, damping and the event log
        taken with the log unread, popped slots kept until release, and a read
        that waits on copy writes
    * - ``log_order``
-     - Events that reach a lower source while higher ones wait, and a lower
-       and a higher source at one edge with the pointer between them, then
-       random staggered bursts with log reads. The log is read in the
-       reference's round-robin order
+     - Every event type: sensor faults, droop escalation of every domain
+       from one site, DVFS faults of every domain after a fault clear, the
+       trip pin (a thermal and a limit event), stray responses, set and clear
+       events and one-block sweeps. Events reach a lower source while higher
+       ones wait, a lower and a higher source meet at one edge with the
+       pointer between them, and random staggered bursts follow, every third
+       on a round that moves the tone, with log reads. The log is read in the
+       reference's round-robin order, and all nine types must reach it. Meant
+       for the cover points ``fault_cg_error``, ``fault_cleared``,
+       ``thermal_trip``, ``sweep_finished``, ``limit_reached`` and the
+       escalation and release points of the droop domain
    * - ``log_snapshot_bound``
-     - Set events of every site in one round of 64-sample blocks behind
-       sensor faults, a stray response and a thermal event, with
-       back-to-back log reads and snapshot reads during the copies. Every
-       snapshot holds its round's averages and the last copy word lands
-       within the specification's bound
+     - Set events of every site in one round of 64-sample blocks, with every
+       other source entering at the same edge or just after: DVFS faults,
+       the stray, the trip pin, escalations and sensor faults. A one-block
+       sweep ends in that round, so its done entry leaves the arbiter pointer
+       at the first DVFS source, and the set events wait behind every other
+       source that can hold an event then. Back-to-back log reads and
+       snapshot reads run during the copies. Every snapshot holds its
+       round's averages and the last copy word lands within the
+       specification's bound. The scenario prints the highest copy end
+       against the bound. The clear-event sources cannot hold an event in a
+       round in which the same sites set, so the first term of the bound is
+       approached and not reached
+   * - ``resdet_restart``
+     - A flagged bin disabled by one apply and enabled by the next with a
+       missing sample in the block between, then moved to another word and
+       back with its site in fault from the end of that block through its
+       round, then moved with a valid block between. In each case the flag
+       reads clear after the first round of the new settings, the average
+       equals the block's power word after its restart, and the flag sets
+       again ``SET_COUNT`` rounds later. A commit that changes nothing keeps
+       the flag. ``RES_BIN_FLAGS`` of every site is read back to back
+       throughout, with tones on two bins, and every read is compared with
+       the model. Meant for the changed-bin lines of the detection lane
+       (marked results taken, not taken and in fault)
+   * - ``log_drop_ceiling``
+     - Every site entering fault at every other edge and a stray response at
+       every edge with the log full, until ``LOG_DROP`` reaches 65,535. It
+       is read at and past the ceiling, written in a cycle that counts, and
+       cleared with the sources quiet. Meant for the saturation branch of
+       the drop counter
+   * - ``snap_release_wrap``
+     - Set episodes on every site, each read out and released in order while
+       the slots of the last episode stay reserved, until the release
+       pointer wraps past the last slot. Every entry names the next slot,
+       every snapshot word is read, and refused releases of the next slot
+       and of slot ``SLOTS`` are written at the wrap. Meant for the wrap of
+       the release and allocation pointers
    * - ``damp_site_mask``
      - ``SITE_MASK`` of a flagged site rewritten at edges spread over running
        damping pulses, with every throttle and ``DAMP_TIGHT`` read compared
