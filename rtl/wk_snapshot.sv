@@ -163,7 +163,10 @@ module wk_snapshot
   assign read_now = (i_read || read_pending_r) && !copy_write;
   assign o_read_wait = (i_read || read_pending_r) && copy_write;
   assign o_read_done = read_now;
-  assign ram_en = copy_write || read_now;
+
+  // Keep the RAM idle at a reset edge. The copy queue still reads as busy at the
+  // first such edge, and a word written there would outlive the reset.
+  assign ram_en = i_rst_n && (copy_write || read_now);
   assign ram_addr = copy_write ? copy_base_r + ADDR_W'(copy_word_r) :
       (read_pending_r ? read_addr_r : i_read_addr);
 
@@ -237,6 +240,13 @@ module wk_snapshot
   endproperty
   a_read_single :
   assert property (p_read_single);
+
+  // The snapshot memory is neither written nor read at a reset edge
+  property p_reset_idle;
+    @(posedge i_clk) !i_rst_n |-> !ram_en;
+  endproperty
+  a_reset_idle :
+  assert property (p_reset_idle);
 
   // Reads stay inside the slots
   property p_read_range;
