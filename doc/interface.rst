@@ -333,8 +333,17 @@ otherwise. At every edge, with input ``I``, ``ESC_TIME`` and ``HOLD_TIME``:
 
 An escalated level is thus held while the inputs stay at or above the level
 from which escalation began, and releases one step at a time once they fall
-below it. ``DROOP_ESC_STATUS`` bit ``d`` and the ``DROOP_ESCALATE`` interrupt
-status are set when domain ``d`` reaches level 3 by escalation.
+below it.
+
+Domain ``d`` has an escalation event at every edge at which its level escalates
+from 2 to 3, and at no other edge. Level 3 is reached only this way, because a
+site level never exceeds 2. Each escalation event sets ``DROOP_ESC_STATUS`` bit
+``d`` and the ``DROOP_ESCALATE`` interrupt status and raises a
+``DROOP_ESCALATE`` log event (see `Event sources`_), whether or not the status
+bits are already set. A domain that falls back to
+level 2 and escalates again before software clears bit ``d`` therefore logs a
+second event, and it sets ``IRQ_STATUS.DROOP_ESCALATE`` again if software has
+cleared that bit in the meantime.
 
 Throttle and stretch
 ~~~~~~~~~~~~~~~~~~~~
@@ -1451,7 +1460,8 @@ timestamp of the cycle that this edge ends.
      - 2 ``DROOP_ESCALATE``
      - ``d``
      - 0
-     - the edge at which ``DROOP_ESC_STATUS`` bit ``d`` is set
+     - the edge of each escalation event of domain ``d`` (see
+       `Domain levels`_)
    * - ``S + 8 + s``
      - 3 ``RES_SET``
      - ``s``
@@ -1809,6 +1819,10 @@ Requests that meet
    * - Event at a source whose holding register the arbiter takes at the same
        edge
      - The holding register takes the new event, and nothing is dropped.
+   * - Escalation event of domain ``d`` while ``DROOP_ESC_STATUS`` bit ``d``
+       is still set
+     - A new ``DROOP_ESCALATE`` log event is raised and
+       ``IRQ_STATUS.DROOP_ESCALATE`` is set. Bit ``d`` stays set.
    * - Events at several sources at one edge
      - Each enters its own holding register. The arbiter order decides the
        order in the log.
