@@ -1655,8 +1655,15 @@ Reset
 ~~~~~
 
 Reset empties the log, the holding registers, the move register and the copy
-queue, frees every slot and clears the counters. The snapshot memory is not
-cleared.
+queue, frees every slot and clears the counters. The events it discards are
+not counted in ``LOG_DROP``, and neither are drops at the last edge before
+reset, which would have counted at the first reset edge.
+
+The snapshot memory is not cleared. No word is written at an edge at which
+``i_rst_n`` is low, so a copy that is running when reset is asserted stops
+after the words it wrote before that edge, and the rest of its slot keeps its
+old contents. A word that has not been written since power-up reads an
+undefined value.
 
 Registers
 ---------
@@ -1823,6 +1830,10 @@ Requests that meet
        is still set
      - A new ``DROOP_ESCALATE`` log event is raised and
        ``IRQ_STATUS.DROOP_ESCALATE`` is set. Bit ``d`` stays set.
+   * - Event at a source whose holding register is full and is not taken at
+       the same edge
+     - The new event is dropped and counted in ``LOG_DROP``. The held event
+       keeps its ``DATA`` and ``TIME``.
    * - Events at several sources at one edge
      - Each enters its own holding register. The arbiter order decides the
        order in the log.
@@ -1830,6 +1841,10 @@ Requests that meet
        entry
      - The read returns and removes the oldest entry before the edge, and the
        held entry enters the log at a later edge.
+   * - ``RES_SET`` entry that reaches a full log
+     - Dropped and counted in ``LOG_DROP`` only. It takes no slot and queues
+       no copy, does not count in ``LOG_NO_SNAPSHOT``, and sets neither
+       ``IRQ_STATUS.LOG`` nor ``IRQ_STATUS.NO_SNAPSHOT``.
    * - ``LOG_DATA_LO`` read of an empty log
      - Returns 0, removes nothing, ``LOG_DATA_HI`` reads 0.
    * - ``RES_SET`` entry appended at the edge of a legal ``SNAP_RELEASE`` while
