@@ -8,6 +8,13 @@
 
 namespace wk {
 
+namespace {
+
+// Last edge after a period strobe at which a pass may show its grants
+constexpr int64_t kPassBound = 1000;
+
+}  // namespace
+
 void Checks::fail(const PortSample& s, const std::string& text) {
   ++violations;
   if (messages.size() < 20) {
@@ -28,7 +35,9 @@ void Checks::note_table(const VfTable& next, const Plants& plants) {
 // Grants on the port against the package budget of the pass that produced them. A pass starts in
 // the cycle after the strobe and uses the budget of that cycle, which the capping model gives
 // once the model has taken the strobe edge. Its grants show at one edge at most 1,000 cycles
-// after the strobe, and until then the port still holds the grants of the pass before.
+// after the strobe (edges s + 1 to s + 1,000, counting the strobe edge as s), and until then the
+// port still holds the grants of the pass before. A change at edge s + k shows in the sample
+// taken when since_strobe_ reads k.
 void Checks::check_grant_budget(const PortSample& s, const Mirror& mirror) {
   char text[240];
 
@@ -45,14 +54,14 @@ void Checks::check_grant_budget(const PortSample& s, const Mirror& mirror) {
   }
 
   // The pass's grants show at the edge where the port changes
-  const bool window = since_strobe_ >= 1 && since_strobe_ <= 1001;
+  const bool window = since_strobe_ >= 1 && since_strobe_ <= kPassBound;
   const bool changed = have_prev_ && prev_.rst_n && s.rst_n && s.core_grant != prev_.core_grant;
   const bool shown = pass_shown_ || (changed && window);
 
   // A pass whose grants equal the last ones never shows a change, so past the window they are its own
   uint64_t sum = 0;
   for (int c = 0; c < kNumCores; ++c) sum += s.core_grant[c];
-  const bool own = shown || since_strobe_ < 0 || since_strobe_ > 1001;
+  const bool own = shown || since_strobe_ < 0 || since_strobe_ > kPassBound;
   const uint32_t limit = own ? budget_now_ : budget_before_;
   if (s.rst_n && sum > limit) {
     std::snprintf(text, sizeof text, "grants sum to %llu, above the package budget %u of the %s pass",

@@ -98,6 +98,22 @@ WK_SCENARIO(harness_selftest, "the harness invariants fire on planted faults", 1
     expect_fire(bench, "grants of 101 against a budget of 100");
   }
 
+  // Grants changed at the last edge of the pass window, s + 1,000, and at s + 1,001
+  for (int late = 0; late < 2; ++late) {
+    Bench bench;
+    bench.write(WK_PCU_BUDGET_CEIL, 100);
+    bench.write(WK_PCU_COMMIT, WK_PCU_COMMIT_LOOP);
+    while (!bench.mirror.strobe) bench.edge();
+    for (int k = 0; k < 1000 + late; ++k) bench.edge();
+    bench.s.core_grant[0] = 5;
+    bench.edge();
+    if (late) {
+      expect_fire(bench, "grants changed at s + 1,001");
+    } else {
+      expect_quiet(bench, "grants changed at s + 1,000");
+    }
+  }
+
   // Command changed or dropped before ready, and both ports valid at once
   {
     Bench bench;
