@@ -76,6 +76,14 @@ Top-level scenarios
    * - ``droop_during_ramp``
      - A droop while a voltage command is in flight, with the reference at
        the lower value
+   * - ``droop_vr_offered``
+     - A site of the domain crosses the first threshold, then the second,
+       and both at once, while the regulator holds its ready low on a
+       voltage command, once on a raise and once on a lower. Every core of
+       the domain must throttle within five edges of the sample against the
+       lower of the two VIDs, the frequency-voltage check must have run at
+       every edge, and each command must complete with its VID known once
+       the regulator takes it
    * - ``droop_reset``
      - Reset in mid-droop and an access in the first cycle after it
    * - ``droop_random``

@@ -96,6 +96,7 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
 
   // Physical ratio within what the physical voltage supports
   if (check_vf && table) {
+    ++vf_edges;
     for (int d = 0; d < kNumDomains; ++d) {
       const int vid = plants.vr[d].value;
       const int ratio = plants.cg[d].value;

@@ -32,6 +32,9 @@ class Checks {
   uint64_t violations = 0;
   std::vector<std::string> messages;
 
+  // Edges at which the frequency-voltage check ran against a table
+  uint64_t vf_edges = 0;
+
   // Highest ratio seen per domain, for coverage lines
   std::array<int, kNumDomains> max_ratio{};
 

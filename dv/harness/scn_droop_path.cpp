@@ -673,6 +673,123 @@ WK_SCENARIO(droop_during_ramp, "a droop during a voltage ramp trips against the 
   check_model(ctx, "droop_during_ramp");
 }
 
+WK_SCENARIO(droop_vr_offered,
+            "first droops while the domain's voltage command waits for ready, on a raise and on a lower", 400000) {
+  const VfTable table = standard_table();
+  const int domain = first_core_domain();
+  const uint8_t mask = static_cast<uint8_t>(1u << domain);
+  auto sensors = attach_sensors(ctx);
+  const int quiet = code_at_or_above(16 * table[kNumLevels - 1].vid + 64);
+  for (int site = 0; site < kNumSites; ++site) sensors->code[site] = static_cast<uint16_t>(quiet);
+  Responder& regulator = ctx.plants.vr[domain];
+
+  // Every domain at level 2, one site on the traced domain
+  Bringup b;
+  b.table = table;
+  b.level = 2;
+  bring_up(ctx, b);
+  program_times(ctx, 0, 0);
+  SiteSetup c;
+  c.home = domain;
+  c.mask = mask;
+  c.hyst1 = 0;
+  c.hyst2 = 0;
+  program_site(ctx, 0, c);
+  ctx.check(wait_domains_at(ctx, table, all_levels(2), 20000), "domains did not settle at level 2");
+  const uint64_t vf_from = ctx.checks.vf_edges;
+  const uint64_t cycle_from = ctx.cycle();
+
+  // Count throttled edges of the domain while its voltage command is offered and not taken
+  auto offered = std::make_shared<uint64_t>(0);
+  ctx.after_edge.push_back([offered, domain](const PortSample& s) {
+    if (s.vr_cmd_valid[domain] && !s.vr_cmd_ready[domain] && s.core_throttle[0] > 0) ++*offered;
+  });
+
+  // Cross comparator 1, then 2, then both at once, each time from a quiet supply
+  auto cross_while_offered = [&](int low_vid, const char* what) {
+    const int64_t trip1 = 16 * low_vid - c.thresh1;
+    const int64_t trip2 = 16 * low_vid - c.thresh2;
+    const int light = code_below(trip1);
+    const int heavy = code_below(trip2);
+    const uint64_t accepted = regulator.accepted;
+    for (int round = 0; round < 6; ++round) {
+      ctx.step(1 + ctx.rng() % 16);
+      ctx.check(ctx.last().vr_cmd_valid[domain] && !ctx.last().vr_cmd_ready[domain],
+                "%s round %d: the voltage command is not waiting for ready", what, round);
+      ctx.check(ctx.model.nominal_vid(domain) == low_vid, "%s round %d: model nominal VID %d, expected %d", what,
+                round, ctx.model.nominal_vid(domain), low_vid);
+      if (round % 2 == 0) {
+        sensors->cross(0, light, 1, mask);
+        ctx.step(2 * kBoundCycles);
+        expect_levels(ctx, levels_from(mask, 1), what);
+        sensors->cross(0, heavy, 2, mask);
+      } else {
+        sensors->cross(0, heavy, 2, mask);
+      }
+      ctx.step(2 * kBoundCycles);
+      expect_levels(ctx, levels_from(mask, 2), what);
+      sensors->code[0] = static_cast<uint16_t>(quiet);
+      ctx.step(8);
+      expect_levels(ctx, levels_from(0, 0), what);
+    }
+    ctx.check(regulator.accepted == accepted, "%s: the regulator took the command while its ready was low", what);
+    ctx.info("%s: 6 rounds against VID %d (trip points %lld and %lld), voltage command still offered", what, low_vid,
+             static_cast<long long>(trip1), static_cast<long long>(trip2));
+  };
+
+  // Release ready and follow the command to its answer and the level to its end
+  auto complete = [&](int level, const char* what) {
+    const uint64_t answered = regulator.answered;
+    const int commanded = ctx.last().vr_cmd_vid[domain];
+    regulator.ready_mode = Responder::ReadyMode::Always;
+    ctx.check(ctx.wait_until([&]() { return regulator.answered > answered; }, 5000), "%s: no answer after ready",
+              what);
+    ctx.step(2);
+    const uint32_t state = domain_state(ctx, domain);
+    ctx.check(state_field(state, WK_PCU_DOMAIN_STATE_VID_MASK, WK_PCU_DOMAIN_STATE_VID_SHIFT) == commanded &&
+                  (state & WK_PCU_DOMAIN_STATE_VID_KNOWN) && !(state & WK_PCU_DOMAIN_STATE_FAULT),
+              "%s: DOMAIN_STATE 0x%08x after the answer, expected VID %d known and no fault", what, state, commanded);
+    std::vector<int> levels = all_levels(2);
+    levels[domain] = level;
+    ctx.check(wait_domains_at(ctx, table, levels, 20000), "%s: domain %d did not reach level %d", what, domain, level);
+    ctx.info("%s: VID %d completed, domain at level %d, nominal VID %d", what, commanded, level,
+             ctx.model.nominal_vid(domain));
+  };
+
+  // Raise from level 2 to 6: the voltage command comes first
+  regulator.ready_mode = Responder::ReadyMode::Never;
+  set_domain_requests(ctx, domain, 6);
+  ctx.check(ctx.wait_until([&]() { return bool(ctx.last().vr_cmd_valid[domain]); }, 9000),
+            "no voltage command for the raise");
+  ctx.check(ctx.last().vr_cmd_vid[domain] == table[6].vid, "raise commands VID %d, expected %d",
+            ctx.last().vr_cmd_vid[domain], table[6].vid);
+  cross_while_offered(table[2].vid, "raise");
+  complete(6, "raise");
+
+  // Lower from level 6 to 1: the frequency command goes, then the voltage command waits
+  regulator.ready_mode = Responder::ReadyMode::Never;
+  set_domain_requests(ctx, domain, 1);
+  ctx.check(ctx.wait_until([&]() { return bool(ctx.last().vr_cmd_valid[domain]); }, 9000),
+            "no voltage command for the lower");
+  ctx.check(ctx.plants.cg[domain].value == table[1].ratio, "the lower offers its voltage before ratio %d is in force",
+            table[1].ratio);
+  ctx.check(ctx.last().vr_cmd_vid[domain] == table[1].vid, "lower commands VID %d, expected %d",
+            ctx.last().vr_cmd_vid[domain], table[1].vid);
+  cross_while_offered(table[1].vid, "lower");
+  complete(1, "lower");
+
+  // The plant's frequency within its voltage at every edge since the settle
+  const uint64_t edges = ctx.cycle() - cycle_from;
+  ctx.info("frequency-voltage check ran at %llu of %llu edges with %llu violations, %llu throttled edges with the "
+           "voltage command offered",
+           static_cast<unsigned long long>(ctx.checks.vf_edges - vf_from), static_cast<unsigned long long>(edges),
+           static_cast<unsigned long long>(ctx.checks.violations), static_cast<unsigned long long>(*offered));
+  ctx.check(ctx.checks.vf_edges - vf_from == edges, "the frequency-voltage check skipped edges");
+  ctx.check(*offered > 0, "no throttled edge with the voltage command offered");
+  report_latency(ctx, *sensors);
+  check_model(ctx, "droop_vr_offered");
+}
+
 WK_SCENARIO(droop_reset, "reset in mid-droop, and an APB access in the first cycle after it", 200000) {
   auto sensors = attach_sensors(ctx);
   const int quiet = quiet_code();
