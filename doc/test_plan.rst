@@ -281,6 +281,19 @@ Telemetry and capping
        binding alone, and a limit below the sum of minimums
    * - ``cap_thermal_ramp``, ``cap_reset``
      - A thermal trip during a DVFS ramp, and reset during a period close
+   * - ``cap_windup_hold``
+     - The short limiter binds, then its limit is raised so that the
+       ceiling binds, then lowered under its average so that it takes over
+       again from the ceiling, then released under a binding current
+       limiter, and last a thermal trip comes and goes. Every limiter that
+       does not bind must hold its integrator at the budget, and the
+       limiters must step from the emergency level after the trip
+   * - ``cap_windup_saturate``
+     - Errors beyond their range in both directions (outputs of exactly the
+       budget less 256 and plus 255 at a gain of 1/256), a binding limiter
+       whose output and integrator clamp at 0, an output clamped at its
+       maximum, and a ceiling lowered under a binding limiter whose
+       integrator clamps at the new ceiling
    * - ``cap_step_mixed``
      - A load step with a load, weight, minimum and requested level per
        domain. Every allocation pass is compared with the reference
@@ -289,6 +302,14 @@ Telemetry and capping
    * - ``cap-step`` (``make measure``)
      - The short-window average after a load step, at several limits, steps
        and windows down to 1 ms
+
+The two anti-windup scenarios read every limiter step after its integrators
+are rewritten: the three outputs, the three integrators, the budget and the
+binding input. Each value is compared with the capping model and with the
+step worked out again in the scenario from the rules of the specification,
+with the integrators kept exactly from reset. ``CAP_INTEGRAL`` shows only the
+whole budget units of an integrator, so its 24 fraction bits are compared
+only through the outputs of the following steps.
 
 Cover points
 ------------

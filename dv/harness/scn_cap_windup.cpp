@@ -1,0 +1,404 @@
+// Limiter anti-windup and saturation
+#include <algorithm>
+#include <array>
+#include <optional>
+
+#include "core_power.h"
+
+namespace {
+
+using namespace wk;
+
+constexpr uint32_t kOutputMax = (1u << 22) - 1;
+constexpr int64_t kErrorMax = (1 << 24) - 1;
+constexpr int kFraction = 24;
+constexpr uint64_t kReadEdge = 100;
+constexpr uint64_t kStepEdge = 73;
+
+struct Limiter {
+  uint32_t limit = 0;
+  bool enable = false;
+  uint32_t kp = 0x400;
+  uint32_t ki = 0;
+  uint32_t shift = 0;
+};
+
+void program_limiter(Context& ctx, int j, const Limiter& l) {
+  ctx.write_ok(cap_limit_addr(j), (l.limit & kBudgetField) | (l.enable ? kCapEnable : 0));
+  ctx.write_ok(cap_kp_addr(j), l.kp);
+  ctx.write_ok(cap_ki_addr(j), l.ki | (l.shift << 16));
+}
+
+Limiter read_limiter(Context& ctx, int j) {
+  Limiter l;
+  const uint32_t limit = ctx.read(cap_limit_addr(j));
+  l.limit = limit & kBudgetField;
+  l.enable = (limit & kCapEnable) != 0;
+  l.kp = ctx.read(cap_kp_addr(j)) & 0xFFFF;
+  const uint32_t ki = ctx.read(cap_ki_addr(j));
+  l.ki = ki & 0xFFFF;
+  l.shift = (ki >> 16) & 0x1F;
+  return l;
+}
+
+// One limiter step written out from the rules of the specification, apart from the capping model
+struct SpecStep {
+  int64_t stepped = 0;
+  uint32_t output = 0;
+};
+
+SpecStep spec_step(const Limiter& l, uint32_t average, int64_t integral) {
+  const int64_t error = std::clamp<int64_t>(int64_t(l.limit) * 256 - int64_t(average), -kErrorMax, kErrorMax);
+  const int64_t size = error < 0 ? -error : error;
+  const int64_t proportional = size * l.kp;
+  const int64_t gain = (size * l.ki) >> l.shift;
+  SpecStep out;
+  out.stepped = error >= 0 ? integral + gain : integral - gain;
+  const int64_t value = error >= 0 ? out.stepped + 256 * proportional : out.stepped - 256 * proportional;
+  const int64_t units = value >= 0 ? value >> kFraction : -((-value + (int64_t(1) << kFraction) - 1) >> kFraction);
+  out.output = static_cast<uint32_t>(std::clamp<int64_t>(units, 0, kOutputMax));
+  return out;
+}
+
+// What the registers show after one step and its rewrite
+struct Reading {
+  std::array<uint32_t, kLimiters> average{};
+  std::array<uint32_t, kLimiters> output{};
+  std::array<uint32_t, kLimiters> integral{};
+  uint32_t budget = 0;
+  int binding = 0;
+  uint32_t ceiling = 0;
+};
+
+// Reads every limiter step at s + 100, after the rewrite at s + 74, and compares each output, integrator,
+// budget and binding input with the capping model, which holds them until the next step. The same step is
+// also worked out from the specification, with integrators kept exactly from reset, so that the capping
+// model itself is checked too.
+class StepReader {
+ public:
+  explicit StepReader(Context& ctx) : ctx_(ctx) { exact_.fill(0); }
+
+  std::array<Limiter, kLimiters> active;
+  uint32_t emergency = 0;
+  uint64_t steps = 0;
+  uint64_t compares = 0;
+
+  Reading next(const char* phase) {
+    // Go to the read edge of the next step not yet read; a step reached before the reader started is read too
+    const auto period = [&]() { return (ctx_.dut_cycle() + 1) / 4000; };
+    const auto since = [&]() { return (ctx_.dut_cycle() + 1) % 4000; };
+    if (since() >= static_cast<int64_t>(kStepEdge) && period() == read_period_) ctx_.wait_strobe();
+    if (since() < static_cast<int64_t>(kReadEdge)) ctx_.step(static_cast<uint64_t>(kReadEdge - since()));
+    read_period_ = period();
+    if (commit_strobes_ >= 0 && static_cast<int64_t>(ctx_.mirror.strobes) > commit_strobes_) apply();
+    const bool trip = ctx_.model.telem().trip();
+
+    Reading r;
+    r.ceiling = ctx_.mirror.budget_active;
+    r.average = {ctx_.read(kPowerShort), ctx_.read(kPowerLong), ctx_.read(kCurrentAvg)};
+    for (int j = 0; j < kLimiters; ++j) {
+      r.output[j] = ctx_.read(cap_output_addr(j)) & kBudgetField;
+      r.integral[j] = ctx_.read(cap_integral_addr(j)) & kBudgetField;
+    }
+    const uint32_t status = ctx_.read(kCapStatus);
+    r.budget = status & kBudgetField;
+    r.binding = static_cast<int>((status >> 24) & 7);
+    ++steps;
+
+    // Against the capping model
+    const CapRef& cap = ctx_.model.cap();
+    const CapBudget budget = ctx_.model.cap_budget();
+    for (int j = 0; j < kLimiters; ++j) {
+      const uint32_t integral = static_cast<uint32_t>(cap.integral(j) >> kFraction) & kBudgetField;
+      ctx_.check(r.output[j] == cap.output(j), "%s: limiter %d output %u, the capping model has %u", phase, j,
+                 r.output[j], cap.output(j));
+      ctx_.check(r.integral[j] == integral, "%s: limiter %d integrator %u, the capping model has %u", phase, j,
+                 r.integral[j], integral);
+      compares += 2;
+    }
+    ctx_.check(r.budget == budget.budget && r.binding == budget.binding,
+               "%s: budget %u binding %d, the capping model has %u binding %d", phase, r.budget, r.binding,
+               budget.budget, budget.binding);
+    compares += 1;
+
+    // Against the rules worked out here
+    std::array<SpecStep, kLimiters> spec;
+    for (int j = 0; j < kLimiters; ++j) {
+      spec[j] = spec_step(active[j], r.average[j], exact_[j]);
+      ctx_.check(r.output[j] == spec[j].output, "%s: limiter %d output %u, the specification gives %u", phase, j,
+                 r.output[j], spec[j].output);
+    }
+    uint32_t expected = r.ceiling;
+    int binding = kBindCeiling;
+    if (trip) {
+      expected = std::min(emergency, r.ceiling);
+      binding = kBindTrip;
+    } else {
+      for (int j = 0; j < kLimiters; ++j)
+        if (active[j].enable) expected = std::min(expected, spec[j].output);
+      for (int j = 0; j < kLimiters && expected != r.ceiling; ++j)
+        if (active[j].enable && spec[j].output == expected) {
+          binding = kBindShort + j;
+          break;
+        }
+    }
+    ctx_.check(r.budget == expected && r.binding == binding,
+               "%s: budget %u binding %d, the specification gives %u binding %d", phase, r.budget, r.binding,
+               expected, binding);
+    for (int j = 0; j < kLimiters; ++j) {
+      if (binding == kBindShort + j) {
+        exact_[j] = std::clamp<int64_t>(spec[j].stepped, 0, int64_t(r.ceiling) << kFraction);
+      } else {
+        exact_[j] = int64_t(expected) << kFraction;
+      }
+      ctx_.check(r.integral[j] == static_cast<uint32_t>(exact_[j] >> kFraction),
+                 "%s: limiter %d integrator %u, the specification gives %lld", phase, j, r.integral[j],
+                 static_cast<long long>(exact_[j] >> kFraction));
+    }
+    last_stepped_ = {spec[0].stepped, spec[1].stepped, spec[2].stepped};
+
+    ctx_.info("%s: averages %u %u %u, outputs %u %u %u, integrators %u %u %u, budget %u (%s)", phase, r.average[0],
+              r.average[1], r.average[2], r.output[0], r.output[1], r.output[2], r.integral[0], r.integral[1],
+              r.integral[2], r.budget, binding_name(r.binding));
+    return r;
+  }
+
+  // Settings written now take effect at the next strobe
+  void set(Context& ctx, int j, const Limiter& l) {
+    program_limiter(ctx, j, l);
+    pending_[j] = l;
+  }
+  void set_ceiling(Context& ctx, uint32_t ceiling) { ctx.write_ok(WK_PCU_BUDGET_CEIL, ceiling); }
+  void commit(Context& ctx) {
+    commit_loop(ctx);
+    commit_strobes_ = static_cast<int64_t>(ctx.mirror.strobes);
+  }
+
+  int64_t stepped(int j) const { return last_stepped_[j]; }
+
+ private:
+  void apply() {
+    for (int j = 0; j < kLimiters; ++j)
+      if (pending_[j]) active[j] = *pending_[j];
+    pending_.fill(std::nullopt);
+    commit_strobes_ = -1;
+  }
+
+  Context& ctx_;
+  std::array<int64_t, kLimiters> exact_{};
+  std::array<int64_t, kLimiters> last_stepped_{};
+  std::array<std::optional<Limiter>, kLimiters> pending_{};
+  int64_t read_period_ = -1;
+  int64_t commit_strobes_ = -1;
+};
+
+// The integrator of every limiter that does not bind holds the budget
+void expect_held(Context& ctx, const Reading& r, int except, const char* phase) {
+  for (int j = 0; j < kLimiters; ++j) {
+    if (j == except) continue;
+    ctx.check(r.integral[j] == r.budget, "%s: limiter %d does not bind, yet its integrator %u is not the budget %u",
+              phase, j, r.integral[j], r.budget);
+  }
+}
+
+StepReader& start_reader(Context& ctx, StepReader& reader, uint32_t emergency) {
+  for (int j = 0; j < kLimiters; ++j) reader.active[j] = read_limiter(ctx, j);
+  reader.emergency = emergency;
+  return reader;
+}
+
+void report(Context& ctx, const StepReader& reader) {
+  ctx.info("%llu limiter steps read, %llu values compared with the capping model",
+           static_cast<unsigned long long>(reader.steps), static_cast<unsigned long long>(reader.compares));
+  ctx.check(ctx.model.errors() == 0, "the reference model reports %d errors", ctx.model.errors());
+}
+
+}  // namespace
+
+WK_SCENARIO(cap_windup_hold,
+            "a limiter that stops binding holds its integrator at the budget and takes over from it, below the "
+            "ceiling, below another limiter and after a trip",
+            800000) {
+  CorePower cores;
+  cores.set_load(1.0);
+  cores.attach(ctx);
+  PowerSetup setup;
+  setup.pl_short_w = 20.0;
+  setup.pl_long_w = 400.0;
+  power_bring_up(ctx, setup);
+  StepReader reader(ctx);
+  start_reader(ctx, reader, setup.emergency);
+  const uint32_t ceiling = setup.ceiling;
+
+  // Short limiter binding from the first step
+  ctx.info("short limit %u units, long limit %u units, ceiling %u", reader.active[0].limit, reader.active[1].limit,
+           ceiling);
+  int binding_steps = 0;
+  for (int step = 0; step < 30 && binding_steps < 4; ++step) {
+    const Reading r = reader.next("binding");
+    expect_held(ctx, r, r.binding == kBindShort ? 0 : -1, "binding");
+    if (r.binding == kBindShort) ++binding_steps;
+  }
+  ctx.check(binding_steps == 4, "the short limiter bound at %d steps, expected 4", binding_steps);
+
+  // Limit raised far above the average: the ceiling binds and the integrator holds it
+  Limiter short_limit = reader.active[0];
+  short_limit.limit = watts_to_units(400.0);
+  reader.set(ctx, 0, short_limit);
+  reader.commit(ctx);
+  uint32_t average = 0;
+  for (int step = 0; step < 5; ++step) {
+    const Reading r = reader.next("released");
+    ctx.check(r.binding == kBindCeiling && r.output[0] > ceiling,
+              "released step %d: binding %s with the short output %u, expected the ceiling %u", step,
+              binding_name(r.binding), r.output[0], ceiling);
+    expect_held(ctx, r, -1, "released");
+    average = r.average[0];
+  }
+
+  // Limit lowered to half the average: the limiter takes over from the ceiling with no jump
+  short_limit.limit = average / 512;
+  reader.set(ctx, 0, short_limit);
+  reader.commit(ctx);
+  {
+    const Reading r = reader.next("retaken");
+    const SpecStep from_ceiling = spec_step(short_limit, r.average[0], int64_t(ceiling) << kFraction);
+    ctx.check(r.binding == kBindShort && r.output[0] == from_ceiling.output,
+              "retaken: binding %s output %u, expected the short limiter at %u stepped from the ceiling",
+              binding_name(r.binding), r.output[0], from_ceiling.output);
+    expect_held(ctx, r, 0, "retaken");
+  }
+
+  // Current limit far below its average: the short limiter, released again, holds the current limiter's output
+  short_limit.limit = watts_to_units(400.0);
+  reader.set(ctx, 0, short_limit);
+  Limiter current = reader.active[2];
+  current.limit = amps_to_units(5.0);
+  current.enable = true;
+  reader.set(ctx, 2, current);
+  reader.commit(ctx);
+  for (int step = 0; step < 3; ++step) {
+    const Reading r = reader.next("under current");
+    ctx.check(r.binding == kBindCurrent, "under current step %d: binding %s, expected current", step,
+              binding_name(r.binding));
+    expect_held(ctx, r, 2, "under current");
+  }
+
+  // Trip: every integrator restarts from the emergency level, and every limiter steps from it on release
+  ctx.plants.therm_trip = true;
+  for (int step = 0; step < 2; ++step) {
+    const Reading r = reader.next("trip");
+    ctx.check(r.binding == kBindTrip && r.budget == std::min(setup.emergency, ceiling),
+              "trip step %d: budget %u binding %s, expected the emergency level %u", step, r.budget,
+              binding_name(r.binding), setup.emergency);
+    expect_held(ctx, r, -1, "trip");
+  }
+  ctx.plants.therm_trip = false;
+  {
+    const Reading r = reader.next("after trip");
+    for (int j = 0; j < kLimiters; ++j) {
+      const SpecStep from_emergency =
+          spec_step(reader.active[j], r.average[j], int64_t(setup.emergency) << kFraction);
+      ctx.check(r.output[j] == from_emergency.output, "after trip: limiter %d output %u, expected %u from the "
+                "emergency level", j, r.output[j], from_emergency.output);
+    }
+  }
+  report(ctx, reader);
+}
+
+WK_SCENARIO(cap_windup_saturate,
+            "limiters driven into error, output and integrator saturation, compared with the capping model at every "
+            "step",
+            800000) {
+  CorePower cores;
+  cores.set_load(1.0);
+  cores.attach(ctx);
+
+  // Energy scales and class weights high enough for the short average to pass the error's range
+  PowerSetup setup;
+  setup.pl_short_w = 0.0;
+  setup.weights = 0xFFFF;
+  for (VfPoint& point : setup.table) point.scale = static_cast<uint16_t>(std::min(0xFFFF, point.scale * 11));
+  power_bring_up(ctx, setup);
+  StepReader reader(ctx);
+  start_reader(ctx, reader, setup.emergency);
+  const uint32_t ceiling = setup.ceiling;
+
+  // Short limiter disabled at limit 0 and long limiter at the top of its range, both with KP 1/256 and no
+  // integral gain, so that a saturated error shows as an output of exactly the budget less 256 or plus 255
+  Limiter short_limit;
+  short_limit.kp = 1;
+  Limiter long_limit;
+  long_limit.limit = kOutputMax;
+  long_limit.enable = true;
+  long_limit.kp = 1;
+  reader.set(ctx, 0, short_limit);
+  reader.set(ctx, 1, long_limit);
+  reader.commit(ctx);
+  int saturated = 0;
+  for (int step = 0; step < 40 && saturated < 3; ++step) {
+    const Reading r = reader.next("error range");
+    if (reader.active[1].limit != kOutputMax) continue;
+    ctx.check(r.output[1] == r.budget + 255, "error range: long output %u, expected the budget %u plus 255",
+              r.output[1], r.budget);
+    expect_held(ctx, r, -1, "error range");
+    if (r.average[0] > kErrorMax) {
+      ctx.check(r.output[0] == r.budget - 256, "error range: short output %u with average %u, expected the budget "
+                "%u less 256", r.output[0], r.average[0], r.budget);
+      ++saturated;
+    }
+  }
+  ctx.check(saturated == 3, "the short average passed the error's range at %d steps, expected 3", saturated);
+
+  // Short limiter on with full gains at limit 0: its output and integrator both clamp at 0
+  short_limit.enable = true;
+  short_limit.kp = 0xFFFF;
+  short_limit.ki = 0xFFFF;
+  short_limit.shift = 0;
+  long_limit.enable = false;
+  reader.set(ctx, 0, short_limit);
+  reader.set(ctx, 1, long_limit);
+  reader.commit(ctx);
+  for (int step = 0; step < 2; ++step) {
+    const Reading r = reader.next("floor");
+    ctx.check(r.output[0] == 0 && r.integral[0] == 0 && r.budget == 0 && r.binding == kBindShort,
+              "floor step %d: short output %u integrator %u, budget %u (%s), expected all at 0 on the short "
+              "limiter",
+              step, r.output[0], r.integral[0], r.budget, binding_name(r.binding));
+    ctx.check(reader.stepped(0) < 0, "floor step %d: the short step %lld did not go below 0, so no clamp was "
+              "reached", step, static_cast<long long>(reader.stepped(0)));
+  }
+
+  // Limit at the top of its range: the output clamps at its maximum and the ceiling binds
+  short_limit.limit = kOutputMax;
+  reader.set(ctx, 0, short_limit);
+  reader.commit(ctx);
+  Reading top = reader.next("top");
+  ctx.check(top.output[0] == kOutputMax && top.binding == kBindCeiling && top.integral[0] == ceiling,
+            "top: short output %u, binding %s, integrator %u, expected %u, the ceiling and %u", top.output[0],
+            binding_name(top.binding), top.integral[0], kOutputMax, ceiling);
+
+  // Ceiling lowered under a binding step that holds the old ceiling: the integrator clamps at the new one.
+  // KP is chosen from the last average so that the output lands near half the new ceiling.
+  const uint32_t lower = ceiling * 2 / 3;
+  const uint64_t error = std::min<uint64_t>(top.average[0], kErrorMax);
+  short_limit.limit = 0;
+  short_limit.ki = 1;
+  short_limit.shift = 31;
+  short_limit.kp = static_cast<uint32_t>(
+      std::clamp<uint64_t>((uint64_t(ceiling) - lower / 2) * 65536 / std::max<uint64_t>(error, 1), 1, 0xFFFF));
+  reader.set(ctx, 0, short_limit);
+  reader.set_ceiling(ctx, lower);
+  reader.commit(ctx);
+  for (int step = 0; step < 2; ++step) {
+    const Reading r = reader.next("lowered ceiling");
+    ctx.check(r.binding == kBindShort && r.integral[0] == lower,
+              "lowered ceiling step %d: binding %s, integrator %u, expected the short limiter clamped at %u", step,
+              binding_name(r.binding), r.integral[0], lower);
+    if (step == 0)
+      ctx.check(reader.stepped(0) > (int64_t(lower) << kFraction),
+                "lowered ceiling: the short step %lld is not above the new ceiling, so no clamp was reached",
+                static_cast<long long>(reader.stepped(0) >> kFraction));
+  }
+  report(ctx, reader);
+}
