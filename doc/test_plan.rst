@@ -87,7 +87,15 @@ Top-level scenarios
    * - ``droop_reset``
      - Reset in mid-droop and an access in the first cycle after it
    * - ``droop_random``
-     - Random droop traffic checked cycle by cycle
+     - Random droop traffic and droop-register writes checked cycle by cycle,
+       with the sequencers running and every domain retargeted at random.
+       The regulators and clock generators take commands at random, after a
+       delay or at once, slew slowly, and sometimes answer late or with an
+       error, so that crossings land on offered and accepted commands, on
+       ramps and on timeouts, and software clears the faults at random. The
+       frequency-voltage check must have run at every edge. The run prints
+       where the droops landed and fails if none fell on an offered
+       voltage command, a voltage ramp, a clock command or a timeout
    * - ``sense_faults``
      - Missing and stuck samples and their recovery
    * - ``regs_reset_values``, ``regs_errors``, ``regs_w1c_race``,

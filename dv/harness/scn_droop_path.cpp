@@ -876,13 +876,15 @@ WK_SCENARIO(droop_reset, "reset in mid-droop, and an APB access in the first cyc
   check_model(ctx, "droop_reset");
 }
 
-WK_SCENARIO(droop_random, "random droop traffic and register changes, levels checked every cycle", 5000000) {
+WK_SCENARIO(droop_random,
+            "random droop traffic and register changes on running sequencers with random retargets, levels and the "
+            "frequency-voltage invariant checked every cycle",
+            5000000) {
   auto sensors = attach_sensors(ctx);
   const uint64_t length = static_cast<uint64_t>(ctx.opt.get_int("length", 150000));
   auto pick = [&](uint64_t n) { return static_cast<int>(ctx.rng() % n); };
   const int boot = 100 + pick(100);
-  ctx.write_ok(WK_PCU_DVFS_BOOT_VID, boot);
-  const int64_t reference = 16 * boot;
+  const VfTable table = standard_table();
 
   auto random_site = [&](int site) {
     SiteSetup c;
@@ -897,28 +899,119 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
     c.enable = pick(10) != 0;
     return c;
   };
-  for (int site = 0; site < kNumSites; ++site) program_site(ctx, site, random_site(site));
+  std::vector<int> home(kNumSites);
+  for (int site = 0; site < kNumSites; ++site) {
+    const SiteSetup c = random_site(site);
+    home[site] = c.home;
+    program_site(ctx, site, c);
+  }
   program_times(ctx, pick(3) == 0 ? 0 : pick(60), pick(60));
   ctx.write_ok(WK_PCU_FAULT_MISS_LIMIT, pick(2) ? 0 : 4 + pick(40));
   ctx.write_ok(WK_PCU_FAULT_STUCK_LIMIT, pick(2) ? 0 : 8 + pick(60));
   ctx.write_ok(WK_PCU_FAULT_GOOD_LIMIT, pick(12));
   ctx.write_ok(WK_PCU_IRQ_ENABLE, pick(16));
 
-  // Per-site traffic: a noisy supply with droops, gaps and stuck spells
+  // Sequencers on the standard table with random timeouts, enabled once the table is applied
+  Bringup bringup;
+  bringup.table = table;
+  bringup.level = pick(kNumLevels);
+  bringup.enable = false;
+  bringup.accept_timeout = 30 + pick(150);
+  bringup.response_timeout = pick(4) == 0 ? 0 : 400 + pick(1500);
+  bring_up(ctx, bringup);
+  ctx.write_ok(WK_PCU_DVFS_BOOT_VID, boot);
+  const int64_t reference = 16 * boot;
+
+  // Regulators and clock generators that hesitate, slew slowly and sometimes answer late
+  auto random_plant = [&](Responder& r, bool voltage) {
+    const int kind = pick(4);
+    r.ready_mode = kind == 1   ? Responder::ReadyMode::Random
+                   : kind == 2 ? Responder::ReadyMode::Delay
+                               : Responder::ReadyMode::Always;
+    r.ready_probability = 0.05 + 0.01 * pick(90);
+    r.ready_delay = static_cast<uint32_t>(pick(bringup.accept_timeout ? bringup.accept_timeout + 60 : 200));
+    r.response_delay = static_cast<uint32_t>(1 + pick(20));
+    if (voltage) {
+      r.step_cycles = static_cast<uint32_t>(1 + pick(30));
+    } else {
+      r.lock_delay = static_cast<uint32_t>(2 + pick(60));
+    }
+    if (pick(8) == 0) {
+      Inject late;
+      late.late = static_cast<uint32_t>(200 + pick(2500));
+      r.inject(late);
+    } else if (pick(40) == 0) {
+      Inject error;
+      error.error = true;
+      error.apply = pick(2) == 0;
+      r.inject(error);
+    }
+  };
+  for (int d = 0; d < kNumDomains; ++d) {
+    random_plant(ctx.plants.vr[d], true);
+    random_plant(ctx.plants.cg[d], false);
+  }
+  set_dvfs_enable(ctx, true);
+  ctx.info("boot VID %d, timeouts %u and %u, first requested level %d", boot, bringup.accept_timeout,
+           bringup.response_timeout, bringup.level);
+
+  // Where droops land on the command ports, per domain with cores
+  struct Landing {
+    uint64_t offered = 0;   // regulator command valid, not taken
+    uint64_t ramping = 0;   // regulator command taken, answer not yet given
+    uint64_t clock = 0;     // clock command valid or unanswered
+    uint64_t faulted = 0;   // domain in fault
+    uint64_t timeouts = 0;  // faults entered without an error answer
+    uint64_t timeouts_throttled = 0;
+    uint64_t errors = 0;
+  };
+  auto landing = std::make_shared<Landing>();
+  auto was_fault = std::make_shared<std::array<bool, kNumDomains>>();
+  ctx.after_edge.push_back([landing, was_fault, &ctx](const PortSample& s) {
+    for (int d = 0; d < kNumDomains; ++d) {
+      if (cores_in_domain(d) == 0) continue;
+      const bool throttled = ctx.model.domain_level(d) > 0;
+      const bool fault = ctx.model.dvfs_fault(d);
+      if (fault && !(*was_fault)[d]) {
+        if (s.vr_rsp_error[d] && s.vr_rsp_valid[d]) {
+          ++landing->errors;
+        } else if (s.cg_rsp_error[d] && s.cg_rsp_valid[d]) {
+          ++landing->errors;
+        } else {
+          ++landing->timeouts;
+          if (throttled) ++landing->timeouts_throttled;
+        }
+      }
+      (*was_fault)[d] = fault;
+      if (!throttled) continue;
+      if (s.vr_cmd_valid[d] && !s.vr_cmd_ready[d]) ++landing->offered;
+      if (ctx.plants.vr[d].pending() > 0) ++landing->ramping;
+      if (s.cg_cmd_valid[d] || ctx.plants.cg[d].pending() > 0) ++landing->clock;
+      if (fault) ++landing->faulted;
+    }
+  });
+  const uint64_t vf_from = ctx.checks.vf_edges;
+  const uint64_t cycle_from = ctx.cycle();
+
+  // Per-site traffic: a noisy supply at the home domain's voltage, with droops, gaps and stuck spells
   struct Lane {
     int mode = 0;
     int left = 0;
     int depth = 0;
   };
   std::vector<Lane> lanes(kNumSites);
-  const int center = code_at_or_above(reference);
+  std::array<int, 256> center{};
+  for (int vid = 0; vid < 256; ++vid) center[vid] = code_at_or_above(16 * vid);
   uint64_t level3_cycles = 0;
   uint64_t transfers = 0;
+  uint64_t retargets = 0;
+  uint64_t next_retarget = 0;
   auto trace = attach_trace(ctx, first_core_domain());
 
   const std::vector<uint16_t> readable = {WK_PCU_DROOP_LEVEL,        WK_PCU_DROOP_ESC_STATUS, WK_PCU_IRQ_STATUS,
                                           WK_PCU_FAULT_MISS_STATUS,  WK_PCU_FAULT_STUCK_STATUS,
                                           WK_PCU_FAULT_LIVE,         WK_PCU_DROOP_ESC_TIME,   WK_PCU_DROOP_HOLD_TIME};
+  const std::vector<uint16_t> dvfs_readable = {WK_PCU_DVFS_STATUS, WK_PCU_DVFS_FAULT, WK_PCU_DVFS_STRAY};
   for (uint64_t n = 0; n < length; ++n) {
     for (int site = 0; site < kNumSites; ++site) {
       Lane& lane = lanes[site];
@@ -927,7 +1020,7 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
         lane.left = 1 + pick(lane.mode < 5 ? 400 : 60);
         lane.depth = 5 + pick(200);
       }
-      int code = center + pick(9) - 4;
+      int code = center[ctx.plants.vr[home[site]].value & 0xFF] + pick(9) - 4;
       bool valid = pick(200) != 0;
       if (lane.mode >= 5 && lane.mode <= 7) code -= lane.depth;
       if (lane.mode == 8) valid = pick(4) == 0;
@@ -936,10 +1029,23 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
       sensors->valid[site] = valid;
     }
 
+    // Retarget a domain, or all of them, and give its plants new habits
+    if (n >= next_retarget) {
+      next_retarget = n + 200 + static_cast<uint64_t>(pick(5000));
+      const int chosen = pick(kNumDomains + 1);
+      for (int d = 0; d < kNumDomains; ++d) {
+        if (chosen != kNumDomains && d != chosen) continue;
+        set_domain_requests(ctx, d, pick(kNumLevels));
+        random_plant(ctx.plants.vr[d], true);
+        random_plant(ctx.plants.cg[d], false);
+      }
+      ++retargets;
+    }
+
     // One register transfer at a time, some of them illegal
     if (!ctx.apb.busy() && pick(20) == 0) {
       ApbOp op;
-      const int kind = pick(16);
+      const int kind = pick(18);
       if (kind < 7) {
         op.addr = readable[pick(readable.size())];
         if (kind == 6) op.addr = WK_PCU_SITE_STATUS(pick(kNumSites));
@@ -957,7 +1063,11 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
           case 0: op.addr = WK_PCU_SITE_THRESH(site); op.data = c.thresh1 | (uint32_t(c.thresh2) << 16); break;
           case 1: op.addr = WK_PCU_SITE_HYST(site); op.data = c.hyst1 | (uint32_t(c.hyst2) << 16); break;
           case 2: op.addr = WK_PCU_SITE_MASK(site); op.data = c.mask; break;
-          case 3: op.addr = WK_PCU_SITE_CTRL(site); op.data = (c.enable ? 1u : 0u) | (uint32_t(c.home) << 4); break;
+          case 3:
+            op.addr = WK_PCU_SITE_CTRL(site);
+            op.data = (c.enable ? 1u : 0u) | (uint32_t(c.home) << 4);
+            home[site] = c.home;
+            break;
           case 4: op.addr = WK_PCU_DROOP_ESC_TIME; op.data = pick(4) == 0 ? 0 : pick(60); break;
           case 5: op.addr = WK_PCU_DROOP_HOLD_TIME; op.data = pick(60); break;
           case 6: op.addr = WK_PCU_SITE_CAL(site); op.data = (uint32_t(c.offset) & 0x7FF) | (c.gain << 16); break;
@@ -971,9 +1081,16 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
           op.addr = WK_PCU_DROOP_HOLD_TIME;
           op.strb = static_cast<uint8_t>(pick(15));
         }
-      } else {
+      } else if (kind == 15) {
         op.addr = static_cast<uint16_t>(0x3000 + 4 * pick(64));
         op.write = pick(2) == 0;
+      } else if (kind == 16) {
+        // Clear faults, of every domain or of a random few
+        op.write = true;
+        op.addr = WK_PCU_DVFS_FAULT;
+        op.data = pick(2) ? 0xFFu : static_cast<uint32_t>(pick(256));
+      } else {
+        op.addr = pick(2) ? dvfs_readable[pick(dvfs_readable.size())] : WK_PCU_DOMAIN_STATE(pick(kNumDomains));
       }
       ++transfers;
       ctx.apb.push(op);
@@ -983,8 +1100,9 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
     for (int d = 0; d < kNumDomains; ++d)
       if (ctx.model.domain_level(d) == 3 && ctx.model.domain_escalated(d)) ++level3_cycles;
     if ((n + 1) % 50000 == 0)
-      ctx.info("%llu cycles, %llu transfers, model errors %d", static_cast<unsigned long long>(n + 1),
-               static_cast<unsigned long long>(transfers), ctx.model.errors());
+      ctx.info("%llu cycles, %llu transfers, %llu retargets, model errors %d", static_cast<unsigned long long>(n + 1),
+               static_cast<unsigned long long>(transfers), static_cast<unsigned long long>(retargets),
+               ctx.model.errors());
   }
   ctx.wait_until([&]() { return !ctx.apb.busy(); }, 20);
   ctx.info("%llu cycles, %llu transfers, %zu level changes on the traced domain, %llu domain-cycles at level 3, "
@@ -993,5 +1111,25 @@ WK_SCENARIO(droop_random, "random droop traffic and register changes, levels che
            trace->changes.size(), static_cast<unsigned long long>(level3_cycles),
            static_cast<unsigned long long>(ctx.model.compares()));
   ctx.check(trace->changes.size() > 10, "the traced domain changed level only %zu times", trace->changes.size());
+
+  // Where the droops landed, and the invariant at every edge since the sequencers were enabled
+  const uint64_t edges = ctx.cycle() - cycle_from;
+  ctx.info("throttled domain-cycles: %llu with a voltage command offered, %llu in a voltage ramp, %llu with a "
+           "clock command out, %llu in fault",
+           static_cast<unsigned long long>(landing->offered), static_cast<unsigned long long>(landing->ramping),
+           static_cast<unsigned long long>(landing->clock), static_cast<unsigned long long>(landing->faulted));
+  ctx.info("%llu timeouts (%llu of them on a throttled domain), %llu error answers, %llu commands seen, %llu "
+           "retargets",
+           static_cast<unsigned long long>(landing->timeouts),
+           static_cast<unsigned long long>(landing->timeouts_throttled),
+           static_cast<unsigned long long>(landing->errors), static_cast<unsigned long long>(ctx.model.commands_seen()),
+           static_cast<unsigned long long>(retargets));
+  ctx.info("frequency-voltage check ran at %llu of %llu edges, %llu violations",
+           static_cast<unsigned long long>(ctx.checks.vf_edges - vf_from), static_cast<unsigned long long>(edges),
+           static_cast<unsigned long long>(ctx.checks.violations));
+  ctx.check(ctx.checks.vf_edges - vf_from == edges, "the frequency-voltage check skipped edges");
+  ctx.check(landing->offered > 0 && landing->ramping > 0 && landing->clock > 0,
+            "droops did not land on every kind of command");
+  ctx.check(landing->timeouts_throttled > 0, "no timeout fell on a throttled domain");
   check_model(ctx, "droop_random");
 }
