@@ -498,8 +498,12 @@ tests of ``events.txt`` and ``loop_more.txt`` were not yet in the list.
 Line points 788 of 801 (98.4%) and branch points 897 of 910 (98.6%) were hit,
 which meets the 90% of the requirement in every unit. 51 of the 52 cover
 points were hit. ``droop_during_vr_command`` was never hit, because no test
-throttles a domain while its voltage command is offered, so ``make coverage``
-fails on it. The points missed are listed in
+throttled a domain while its voltage command was offered, so ``make coverage``
+failed on it. ``droop_vr_offered`` was added later to reach it. Run alone, seed 1, on
+the default coverage model of ``make coverage``
+(``build/coverage/sim_default/wk_sim``), it hits the point at 192 edges, where
+``droop_during_ramp`` hits it at none. The whole list has not been measured
+again since. The points missed are listed in
 ``coverage/uncovered.txt``. Eleven of them are unreachable: five default
 arms of fully decoded selects and state machines, the good-sample count at
 its ceiling (the site leaves fault first), the copy of an odd bin count (no
