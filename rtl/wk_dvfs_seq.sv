@@ -436,6 +436,13 @@ module wk_dvfs_seq
   // A domain in fault has no live command
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault_r || (!cg_live && !vr_live));
 
+  // No second fault while in fault, so the cause logged and raised stays until the clear
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !fault_r || !fail_event);
+  // verilog_format: off
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !$past(i_rst_n && fault_r && !clear_fault) || (fault_r && (cause_r == $past(cause_r))));
+  // verilog_format: on
+
 `endif
 
 endmodule

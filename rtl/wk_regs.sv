@@ -704,6 +704,24 @@ module wk_regs
   endproperty
   a_irq_rise_cause :
   assert property (p_irq_rise_cause);
+
+  // Nothing completes in the first cycle out of reset
+  property p_idle_after_reset;
+    @(posedge i_clk) disable iff (!i_rst_n) !$past(
+        i_rst_n
+    ) |-> (!o_pready && !o_pslverr);
+  endproperty
+  a_idle_after_reset :
+  assert property (p_idle_after_reset);
+
+  // An access phase held over the release completes in its third cycle
+  property p_access_over_release;
+    @(posedge i_clk) disable iff (!i_rst_n) (!$past(
+        i_rst_n
+    ) && i_psel && i_penable) |=> !o_pready ##1 (!(i_psel && i_penable) || o_pready);
+  endproperty
+  a_access_over_release :
+  assert property (p_access_over_release);
 `endif
 
 endmodule
