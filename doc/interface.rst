@@ -206,14 +206,44 @@ port accepts a transfer while in reset, so a regulator or clock-generator
 response that arrives during reset is lost, and a command that was valid when
 reset was asserted is withdrawn.
 
-The first cycle in which ``i_rst_n`` is sampled high is cycle 0. An APB
-transfer whose setup phase is in cycle 0 completes normally. Register reset
-values are given in the register map. Every sequencer starts disabled, so
-nothing is sent to a regulator or clock generator until software enables the
-sequencers.
+The first cycle in which ``i_rst_n`` is sampled high is cycle 0, so the edge
+that ends cycle -1 is the last reset edge. Register reset values are given in
+the register map. Every sequencer starts disabled, so nothing is sent to a
+regulator or clock generator until software enables the sequencers.
 
 The thermal trip pin passes through a two-flop synchronizer. Its value is
 readable in ``THERMAL`` three cycles after it changes.
+
+APB access around reset
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``o_pready`` and ``o_pslverr`` are low, and ``o_prdata`` is 0, in every cycle
+that follows a reset edge, cycle 0 included. No APB transfer completes in
+these cycles, whatever the bus does. The APB rules at the edges of a reset are
+as follows:
+
+- Assertion. The outputs are registered, so in the cycle in which ``i_rst_n``
+  first goes low they still show what the edge before registered. A transfer
+  that was due to complete in that cycle completes there with its usual
+  ``o_pready``, ``o_pslverr`` and ``o_prdata``. A write that completes there
+  leaves no trace, because the reset at the edge that ends the cycle wins. The
+  result is the same as a write followed by the reset.
+- Setup phase during reset. A setup phase in a cycle in which ``i_rst_n`` is
+  low is not taken. Its access phase gets no ``o_pready`` while in reset and
+  so reaches cycle 0, where the next rule applies. The same holds for a read
+  whose wait state was cut by the reset.
+- Access phase over the release. When ``i_psel`` and ``i_penable`` are high in
+  cycle 0, ``o_pready`` is low in cycles 0 and 1 and high in cycle 2, for a
+  read and a write alike, so the transfer has two wait states. It is judged in cycle 1,
+  from the address, data and state of that cycle, and a read returns the value
+  of cycle 1. ``o_pslverr`` is high in cycle 2 exactly when the transfer
+  breaks a rule of `APB4 transfers`_, and ``o_prdata`` then carries the read
+  data, or 0 for a write or an error. A write takes effect at the edge that
+  ends cycle 2. A master that is reset with the block drops such a transfer
+  instead, and then nothing of it takes effect.
+- Setup phase in cycle 0. The transfer is a normal one. A write is judged in
+  cycle 0 and completes in cycle 1 with no wait state, and a read is judged in
+  cycle 1 and completes in cycle 2 with one.
 
 Timebase
 --------
@@ -1397,6 +1427,14 @@ answer is then discarded as stray. Writing 1 to ``DVFS_FAULT`` bit ``d`` clears 
 clears both known bits and lets the domain resynchronize as soon as its ports
 are free.
 
+``CAUSE`` keeps the cause of the fault that set ``DVFS_FAULT`` bit ``d``, the
+interrupt status and the log event until the fault is cleared, and it reads 0
+from the edge of the clear. A domain in fault awaits no answer and has no
+accept timeout left to expire, so no second fault condition can arise before
+the clear. A response that reaches a domain in fault, with or without
+``rsp_error``, is stray, and it changes neither the fault nor ``CAUSE`` and
+raises no event or interrupt.
+
 Enable and disable
 ~~~~~~~~~~~~~~~~~~
 
@@ -1673,9 +1711,10 @@ APB4 transfers
 
 A write completes in its first access cycle with ``o_pready`` high (no wait
 state). A read has exactly one wait state: ``o_pready`` is low in its first
-access cycle and high in the second, with ``o_prdata``. The only exception is a
-read of a snapshot word, which also waits while copies are written (see
-`Reading a snapshot`_). ``o_prdata`` is 0 when
+access cycle and high in the second, with ``o_prdata``. The only exceptions are
+a read of a snapshot word, which also waits while copies are written (see
+`Reading a snapshot`_), and a transfer held over the release of a reset (see
+`APB access around reset`_). ``o_prdata`` is 0 when
 ``o_pready`` is low or ``o_pslverr`` is high. A write takes effect at the edge
 that completes it. A read returns the value in the cycle of its first access
 cycle.
@@ -1813,8 +1852,9 @@ Requests that meet
      - No effect, no error.
    * - ``ENABLE`` set while the VF table is pending
      - Accepted. The sequencers start after the apply.
-   * - ``DVFS_FAULT`` cleared in the cycle the domain faults again
-     - The fault stays and no resynchronization starts.
+   * - Response with ``rsp_error`` to a domain in fault
+     - Discarded and counted in ``DVFS_STRAY``. The fault, ``CAUSE``, the
+       interrupt status and the log keep the first fault.
    * - CNT written in the cycle of an event
      - The counter reads the number of events of that cycle.
    * - Response on both ports of a domain in one cycle
