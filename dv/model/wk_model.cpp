@@ -960,23 +960,18 @@ void Model::step_apb(const PortSample& s) {
   next_data.mapped = true;
   next_data.value = 0;
 
-  if (setup) {
+  // Write judged in this cycle, complete in the next
+  auto take_write = [&]() {
     apb_address_ = address;
     apb_data_ = s.pwdata;
-    if (s.pwrite) {
-      apb_error_ = write_error(address, s.pwdata, s.pstrb);
-      apb_ = Apb::kWriteAccess;
-      next_ready = true;
-      next_error = apb_error_;
-    } else {
-      apb_ = Apb::kReadWait;
-    }
-  } else if (access && apb_ == Apb::kWriteAccess) {
-    write_now_ = !apb_error_;
-    apb_ = Apb::kIdle;
-  } else if (access && apb_ == Apb::kReadWait && snapshot_wait()) {
-    // A snapshot read waits while a copy word is written
-  } else if (access && apb_ == Apb::kReadWait) {
+    apb_error_ = write_error(address, s.pwdata, s.pstrb);
+    apb_ = Apb::kWriteAccess;
+    next_ready = true;
+    next_error = apb_error_;
+  };
+
+  // Read judged in this cycle, data in the next
+  auto judge_read = [&]() {
     if (has_log_ && apb_address_ == 0xA000) log_pop_now_ = true;
     const ReadPrediction r = predict_read(apb_address_);
     next_ready = true;
@@ -985,6 +980,33 @@ void Model::step_apb(const PortSample& s) {
     if (r.mapped && apb_address_ == 0x0018) timestamp_high_ = static_cast<uint32_t>(timestamp_ >> 32);
     if (r.mapped && apb_address_ == 0x6018) telem_.latch_high();
     apb_ = Apb::kReadDone;
+  };
+
+  if (setup) {
+    if (s.pwrite) {
+      take_write();
+    } else {
+      apb_address_ = address;
+      apb_data_ = s.pwdata;
+      apb_ = Apb::kReadWait;
+    }
+  } else if (access && apb_ == Apb::kIdle && timestamp_ == 0) {
+    // An access phase held over the release waits in cycle 0 and is judged in cycle 1
+    apb_ = Apb::kHeld;
+  } else if (access && apb_ == Apb::kHeld) {
+    if (s.pwrite) {
+      take_write();
+    } else {
+      apb_address_ = address;
+      judge_read();
+    }
+  } else if (access && apb_ == Apb::kWriteAccess) {
+    write_now_ = !apb_error_;
+    apb_ = Apb::kIdle;
+  } else if (access && apb_ == Apb::kReadWait && snapshot_wait()) {
+    // A snapshot read waits while a copy word is written
+  } else if (access && apb_ == Apb::kReadWait) {
+    judge_read();
   } else {
     apb_ = Apb::kIdle;
   }

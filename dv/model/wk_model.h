@@ -292,7 +292,7 @@ class Model {
   uint32_t stray_events_ = 0;
 
   // APB slave
-  enum class Apb { kIdle, kWriteAccess, kReadWait, kReadDone };
+  enum class Apb { kIdle, kHeld, kWriteAccess, kReadWait, kReadDone };
   Apb apb_ = Apb::kIdle;
   uint16_t apb_address_ = 0;
   uint32_t apb_data_ = 0;
