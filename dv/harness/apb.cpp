@@ -5,9 +5,23 @@
 
 namespace wk {
 
+namespace {
+
+bool snapshot_read(const ApbOp& op) { return !op.write && op.addr >= 0xA400 && op.addr < 0xA800; }
+
+}  // namespace
+
+void Apb::start() {
+  phase_ = Phase::Setup;
+  waits_ = 0;
+  reset_waits_ = 0;
+  in_reset_ = false;
+  released_ = false;
+}
+
 void Apb::drive(PortSample& s) {
-  if (phase_ == Phase::Idle && !queue_.empty() && s.rst_n) {
-    if (idle_ >= queue_.front().idle_before) phase_ = Phase::Setup;
+  if (phase_ == Phase::Idle && !queue_.empty() && (s.rst_n || queue_.front().hold_over_reset)) {
+    if (idle_ >= queue_.front().idle_before) start();
   }
   s.psel = phase_ != Phase::Idle;
   s.penable = phase_ == Phase::Access;
@@ -31,7 +45,9 @@ std::string Apb::tick(const PortSample& s, int64_t dut_cycle) {
 
   // Drop a transfer cut by reset, as the master is reset with the block
   if (!s.rst_n) {
-    if (phase_ != Phase::Idle) {
+    idle_ = 0;
+    if (phase_ == Phase::Idle) return message;
+    if (!queue_.front().hold_over_reset) {
       ApbResult result;
       const ApbOp op = queue_.front();
       queue_.pop_front();
@@ -42,9 +58,12 @@ std::string Apb::tick(const PortSample& s, int64_t dut_cycle) {
       phase_ = Phase::Idle;
       if (observer) observer(result);
       if (op.done) op.done(result);
+      return message;
     }
-    idle_ = 0;
-    return message;
+    in_reset_ = true;
+  } else if (phase_ != Phase::Idle && in_reset_) {
+    in_reset_ = false;
+    released_ = true;
   }
 
   switch (phase_) {
@@ -53,14 +72,17 @@ std::string Apb::tick(const PortSample& s, int64_t dut_cycle) {
       break;
     case Phase::Setup:
       phase_ = Phase::Access;
-      waits_ = 0;
       break;
     case Phase::Access: {
       const ApbOp op = queue_.front();
       if (!s.pready) {
+        if (!s.rst_n) {
+          ++reset_waits_;
+          waits_ = 0;
+          break;
+        }
         ++waits_;
-        const bool snapshot = !op.write && op.addr >= 0xA400 && op.addr < 0xA800;
-        if (waits_ > (snapshot ? 2 * 256 : max_wait_states)) {
+        if (waits_ > (snapshot_read(op) ? 2 * 256 : max_wait_states)) {
           std::snprintf(text, sizeof text, "APB %s 0x%04x: no ready after %d wait states",
                         op.write ? "write" : "read", op.addr, waits_);
           message = text;
@@ -78,21 +100,29 @@ std::string Apb::tick(const PortSample& s, int64_t dut_cycle) {
       result.rdata = s.prdata;
       result.error = s.pslverr;
       result.wait_states = waits_;
+      result.reset_wait_states = reset_waits_;
+      result.released = released_;
+      result.in_reset = !s.rst_n;
       result.cycle = s.cycle;
       result.dut_cycle = dut_cycle;
-      // A snapshot word read also waits on copy writes; the model checks how long
-      const bool snapshot = !op.write && op.addr >= 0xA400 && op.addr < 0xA800;
-      const int expected_waits = op.write ? 0 : 1;
-      if (snapshot ? waits_ < expected_waits : waits_ != expected_waits) {
-        std::snprintf(text, sizeof text, "APB %s 0x%04x: %d wait states, expected %d",
-                      op.write ? "write" : "read", op.addr, waits_, expected_waits);
+
+      // An access phase held over the release has two wait states after it, read or write;
+      // a snapshot word read also waits on copy writes, and the model checks how long
+      const bool held = released_;
+      const int expected_waits = held ? 2 : op.write ? 0 : 1;
+      if (snapshot_read(op) ? waits_ < expected_waits : waits_ != expected_waits) {
+        std::snprintf(text, sizeof text, "APB %s 0x%04x: %d wait states, expected %d%s",
+                      op.write ? "write" : "read", op.addr, waits_, expected_waits,
+                      held ? " after the release" : "");
         message = text;
       }
       queue_.pop_front();
       ++completed_;
       idle_ = 0;
       phase_ = Phase::Idle;
-      if (!queue_.empty() && queue_.front().idle_before == 0) phase_ = Phase::Setup;
+      if (!queue_.empty() && queue_.front().idle_before == 0 &&
+          (s.rst_n || queue_.front().hold_over_reset))
+        start();
       if (observer) observer(result);
       if (op.done) op.done(result);
       break;

@@ -18,9 +18,12 @@ struct ApbResult {
   uint32_t rdata = 0;
   bool error = false;
   bool aborted = false;
-  int wait_states = 0;
-  uint64_t cycle = 0;      // harness cycle of the completing edge
-  int64_t dut_cycle = -1;  // DUT timestamp of the completing cycle
+  int wait_states = 0;        // since the last release
+  int reset_wait_states = 0;  // access cycles in reset
+  bool released = false;      // held over a release of reset
+  bool in_reset = false;      // completed in a reset cycle
+  uint64_t cycle = 0;         // harness cycle of the completing edge
+  int64_t dut_cycle = -1;     // DUT timestamp of the completing cycle
 };
 
 struct ApbOp {
@@ -29,6 +32,9 @@ struct ApbOp {
   uint32_t data = 0;
   uint8_t strb = 0xF;
   int idle_before = 0;
+  // Keep the transfer through reset, as a master that is not reset with the block
+  // does: it may start in reset and waits for PREADY across the release
+  bool hold_over_reset = false;
   std::function<void(const ApbResult&)> done;
 };
 
@@ -52,9 +58,14 @@ class Apb {
 
  private:
   enum class Phase { Idle, Setup, Access };
+  void start();
+
   Phase phase_ = Phase::Idle;
   std::deque<ApbOp> queue_;
   int waits_ = 0;
+  int reset_waits_ = 0;
+  bool in_reset_ = false;
+  bool released_ = false;
   int idle_ = 0;
   uint64_t completed_ = 0;
 };

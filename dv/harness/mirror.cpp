@@ -41,7 +41,8 @@ void Mirror::edge(const PortSample& s) {
 }
 
 void Mirror::write(const ApbResult& result) {
-  if (!result.write || result.error || result.aborted) return;
+  // A write completing in the first reset cycle is lost to the reset at its end
+  if (!result.write || result.error || result.aborted || result.in_reset) return;
   const uint32_t a = result.addr & 0xfffc;
   const uint32_t v = result.wdata;
   if (a == WK_PCU_BUDGET_CEIL) budget_shadow = v & WK_PCU_BUDGET_MASK;
