@@ -104,6 +104,23 @@ Top-level scenarios
        counters, the timestamp copy and the interrupt
    * - ``reset_first_access``, ``reset_mid_apb``
      - An access in cycle 0, and a reset during a transfer
+   * - ``reset_apb_release``
+     - Each rule of APB access around reset, with a master that is not reset
+       with the block and random reset lengths of 1 to 6 cycles, in three
+       rounds. Reads of ``ID``, ``DROOP_ESC_TIME`` and ``TIMESTAMP_LO`` and an
+       unmapped read are set up in reset and held over the release, as are a
+       write of ``IRQ_ENABLE`` and one with ``PSTRB`` 0x3. Reads of ``ID``
+       and ``DROOP_ESC_TIME`` have their wait state cut by reset. A write of
+       ``IRQ_ENABLE`` (also with ``PSTRB`` 0x1) and a read complete in the
+       first reset cycle. A held write and a held read are cut again by a
+       reset in cycle 1 and in cycle 2. Reads of ``ID`` and ``TIMESTAMP_LO``
+       and a write of ``IRQ_ENABLE`` are set up in cycle 0. ``PREADY``,
+       ``PSLVERR`` and ``PRDATA`` are compared with the model at every cycle,
+       and the scenario checks them too, from the setup cycle to the cycle
+       after the completion, against the values the rules give. Every
+       register touched is read back afterwards. The edge at which a held
+       write takes effect is not observed, because the next read is judged
+       in cycle 4 at the earliest and the interrupt status is 0 after reset
    * - ``dvfs_ramp``
      - Full ramps both ways, retargets mid-ramp, back-pressure
    * - ``dvfs_reset_midramp``
