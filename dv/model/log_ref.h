@@ -66,6 +66,16 @@ class LogRef {
 
   // A snapshot read at this edge must wait while a copy word is written
   bool copy_writes_now() const { return !copies_.empty(); }
+  // Slot and word that the next edge outside reset writes, -1 when no copy is queued
+  int copy_slot() const { return copies_.empty() ? -1 : copies_.front().slot; }
+  int copy_word() const { return copies_.empty() ? -1 : copies_.front().word; }
+  // Snapshot word `address` as the reference holds it; false while it is unknown since power-up
+  bool memory_word(int address, uint32_t* value) const {
+    *value = memory_[address];
+    return known_[address];
+  }
+  // Full holding register of a source
+  bool held(int source) const { return holding_[source].has_value(); }
 
   // Registers of the log region
   bool mapped(uint16_t offset) const;
