@@ -69,13 +69,15 @@ class LogRef {
   // Slot and word that the next edge outside reset writes, -1 when no copy is queued
   int copy_slot() const { return copies_.empty() ? -1 : copies_.front().slot; }
   int copy_word() const { return copies_.empty() ? -1 : copies_.front().word; }
+  int copy_site() const { return copies_.empty() ? -1 : copies_.front().site; }
   // Snapshot word `address` as the reference holds it; false while it is unknown since power-up
   bool memory_word(int address, uint32_t* value) const {
     *value = memory_[address];
     return known_[address];
   }
-  // Full holding register of a source
+  // Full holding register of a source, and drops that the next edge counts
   bool held(int source) const { return holding_[source].has_value(); }
+  uint32_t drops_pending() const { return drops_waiting_; }
 
   // Registers of the log region
   bool mapped(uint16_t offset) const;
