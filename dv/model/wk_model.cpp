@@ -147,6 +147,7 @@ void Model::reset_state() {
   binding_ = 0;
   limit_due_ = false;
   limit_changed_ = false;
+  limit_due_binding_ = limit_changed_binding_ = 0;
 
   apb_ = Apb::kIdle;
   apb_error_ = false;
@@ -419,9 +420,10 @@ void Model::step(const PortSample& s) {
   loop_limit_now_ = limit_due_;
   loop_thermal_now_ = telem_.thermal_event();
   loop_thermal_data_ = telem_.thermal_event_data();
-  loop_binding_ = binding_;
+  loop_binding_ = limit_due_binding_;
   sense_enter_ = 0;
   limit_due_ = limit_changed_;
+  limit_due_binding_ = limit_changed_binding_;
   limit_changed_ = false;
 
   // APB response from the state before the edge
@@ -480,9 +482,13 @@ void Model::step(const PortSample& s) {
   if (write_now_) apply_write(apb_address_, apb_data_);
   write_now_ = false;
 
-  // A new binding input raises a limit event in the cycle after the first cycle it shows
+  // A new binding input raises a limit event in the cycle after the first cycle it shows. The event
+  // carries the input that raised it, which may have changed again by the time the event is high.
   const uint8_t binding = cap_budget().binding;
-  if (binding != binding_) limit_changed_ = true;
+  if (binding != binding_) {
+    limit_changed_ = true;
+    limit_changed_binding_ = binding;
+  }
   binding_ = binding;
 
   // Hardware sets win over clears

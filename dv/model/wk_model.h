@@ -334,6 +334,8 @@ class Model {
   uint8_t binding_ = 0;
   bool limit_due_ = false;
   bool limit_changed_ = false;
+  uint8_t limit_due_binding_ = 0;
+  uint8_t limit_changed_binding_ = 0;
 
   // Events of the edge in progress
   uint16_t irq_events_ = 0;
