@@ -14,8 +14,9 @@ constexpr uint32_t kTripTemp = 500;
 constexpr int kBurstCycles = 40;
 constexpr int kBursts = 6;
 
-// A new set of hot domains every cycle, a stray response every cycle and, with `sense` set, a missing
-// sample at every site every other cycle, so that each site enters fault every other edge
+// A new set of hot domains every cycle, none in every fourth so that the trip and the binding input
+// change too, a stray response every cycle and, with `sense` set, a missing sample at every site every
+// other cycle, so that each site enters fault every other edge
 struct Storm {
   bool on = false;
   bool sense = true;
@@ -27,8 +28,9 @@ struct Storm {
     ctx.before_edge.push_back([this, &ctx](PortSample& s) {
       const int64_t driven = ctx.dut_cycle() + 1;
       if (on) {
-        uint8_t next = mask;
-        while (next == mask) next = static_cast<uint8_t>(ctx.rng());
+        uint8_t next = 0;
+        if (samples % 4 != 3)
+          while (next == 0 || next == mask) next = static_cast<uint8_t>(ctx.rng());
         mask = next;
         if (sense)
           for (int i = 0; i < kNumSites; ++i) s.sense_valid[i] = (samples & 1) == 0;
@@ -154,7 +156,7 @@ WK_SCENARIO(log_hold_drop, "events at full holding registers keep the held DATA 
 
   // Bursts from every site, the stray source and the thermal source, read back after each
   ctx.info("%d bursts of %d cycles at full holding registers", kBursts, kBurstCycles);
-  uint32_t thermal_events = 0, thermal_entries = 0, drops = 0;
+  uint32_t thermal_events = 0, thermal_entries = 0, limit_entries = 0, drops = 0;
   for (int burst = 0; burst < kBursts; ++burst) {
     const int64_t from = ctx.dut_cycle();
     b.storm.sense = true;
@@ -166,25 +168,36 @@ WK_SCENARIO(log_hold_drop, "events at full holding registers keep the held DATA 
     for (int64_t c = from + 1; c <= to; ++c)
       if (b.storm.hot.count(c) && b.storm.hot.count(c - 1) && b.storm.hot[c] != b.storm.hot[c - 1]) ++thermal_events;
 
-    // Each thermal entry holds the hot domains of the cycle before its TIME
+    // A thermal entry holds the hot domains driven in the cycle before its TIME, and a limit entry the
+    // binding input that the trip of two cycles before gives, with every limiter disabled
     for (;;) {
       const LogEntry e = pop_log(ctx);
       if (e.type == 0) break;
-      if (e.type != WK_PCU_EVENT_THERMAL) continue;
-      ++thermal_entries;
-      const auto it = b.storm.hot.find(static_cast<int64_t>(e.time) - 1);
+      if (e.type != WK_PCU_EVENT_THERMAL && e.type != WK_PCU_EVENT_LIMIT) continue;
+      const bool thermal = e.type == WK_PCU_EVENT_THERMAL;
+      const auto it = b.storm.hot.find(static_cast<int64_t>(e.time) - (thermal ? 1 : 2));
       if (it == b.storm.hot.end()) {
-        ctx.check(false, "THERMAL entry at %u outside the burst", e.time);
+        ctx.check(false, "%s entry at %u outside the burst", thermal ? "THERMAL" : "LIMIT", e.time);
         continue;
       }
-      const uint32_t want = it->second | (it->second ? 0x100u : 0u);
-      ctx.check(e.data == want, "THERMAL entry at %u holds 0x%03x, the hot domains before it were 0x%03x", e.time,
-                e.data, want);
+      if (thermal) {
+        ++thermal_entries;
+        const uint32_t want = it->second | (it->second ? 0x100u : 0u);
+        ctx.check(e.data == want, "THERMAL entry at %u holds 0x%03x, the hot domains before it give 0x%03x", e.time,
+                  e.data, want);
+      } else {
+        ++limit_entries;
+        const uint32_t want = it->second ? 4u : 0u;
+        ctx.check(e.data == want, "LIMIT entry at %u holds %u, the trip two cycles before gives %u", e.time, e.data,
+                  want);
+      }
     }
     drops = ctx.read(WK_PCU_LOG_DROP) & 0xFFFF;
   }
-  ctx.info("%u thermal events, %u logged, LOG_DROP %u, %llu drops in the reference", thermal_events, thermal_entries,
-           drops, static_cast<unsigned long long>(ctx.model.log().dropped()));
+  ctx.info("%u thermal events, %u logged, %u limit entries, LOG_DROP %u, %llu drops in the reference",
+           thermal_events, thermal_entries, limit_entries, drops,
+           static_cast<unsigned long long>(ctx.model.log().dropped()));
+  ctx.check(limit_entries > 0, "no LIMIT entry in the bursts");
   ctx.check(thermal_entries < thermal_events, "%u of %u thermal events logged, none dropped", thermal_entries,
             thermal_events);
   ctx.check(drops >= thermal_events - thermal_entries, "LOG_DROP %u below the %u thermal events dropped", drops,
