@@ -273,6 +273,42 @@ Detection, damping and the event log
        every snapshot word is read, and refused releases of the next slot
        and of slot ``SLOTS`` are written at the wrap. Meant for the wrap of
        the release and allocation pointers
+   * - ``log_escalate_repeat``
+     - Site 0 masked onto every domain drives them to level 2 and they
+       escalate to 3. The droop is lifted until the throttle shows level 2,
+       then restored, so that every domain escalates three times without a
+       clear of ``DROOP_ESC_STATUS``. ``IRQ_STATUS.DROOP_ESCALATE`` is cleared
+       after the first escalation and must read 1 after the second. The log
+       must hold three ``DROOP_ESCALATE`` entries per domain with data 0,
+       every domain at one time per escalation, spaced as the throttle showed
+       the escalations
+   * - ``log_hold_drop``
+     - Six bursts of 40 cycles with a new set of hot domains every cycle
+       (none in every fourth, so that the trip and the binding input change
+       too), a stray response every cycle and, every other cycle, a missing
+       sample at every site. Thermal and limit events that find their
+       holding register full are dropped. Every thermal entry read must carry
+       the hot domains driven in the cycle before its ``TIME``, and every
+       limit entry the binding input of the trip two cycles before, so an
+       overwritten ``DATA`` shows. The log is then filled
+       to 128 entries and a set and clear episode runs, once with free slots
+       and once with every slot reserved. Its entries must be counted in
+       ``LOG_DROP`` and nowhere else: ``LOG_NO_SNAPSHOT``, ``SNAP_STATUS``,
+       ``SNAP_RELEASE`` and ``LOG_COUNT`` unchanged, no copy word in the
+       reference, and neither ``IRQ_STATUS.LOG`` nor ``NO_SNAPSHOT`` set
+   * - ``log_reset_copy``
+     - A full log with a stray and a trip pin change every cycle, reset for
+       one and then three cycles at an edge that follows drops, with the
+       stray's event held. ``LOG_DROP`` is read in cycle 0 and after it, and
+       it, ``LOG_COUNT`` and the log interrupt bits must read 0. Then the
+       first slots are filled with complete copies, and after a reset at
+       another noise level a new round is cut by a reset at the edge that
+       would write word ``k`` of slot 0, for every ``k``, and at the middle
+       word of slot 1. The cut word is read in cycle 0 with one wait state,
+       and every word of the slots is read after it: words before the cut
+       must hold the new copy, taken from the detection reference's averages
+       in the cycle before each write, and the rest their old contents. Each
+       cut word must differ between the old and the new copy
    * - ``damp_site_mask``
      - ``SITE_MASK`` of a flagged site rewritten at edges spread over running
        damping pulses, with every throttle and ``DAMP_TIGHT`` read compared
