@@ -9,7 +9,8 @@ case in this repository.
 
 A second set of cases came from a later reading of the plan and the
 requirements. They are listed after the first table with the same columns,
-and a third table holds a case found while the design was built.
+and a third table holds the cases found while the design was built and
+verified.
 
 Findings on the plan
 --------------------
@@ -221,3 +222,23 @@ Cases found during design
        it.
      - ``fold_detect.3`` (the failing case), and ``resdet_floor`` for the
        floor itself.
+   * - D-3
+     - A flagged bin is disabled by one apply and enabled again by the next,
+       with only invalid blocks between them. It comes back with its old
+       average and flag, and its site goes on selecting the tight damping set
+       for a tone the bin no longer watched.
+     - medium
+     - The first round after an apply that changes a bin's word or
+       ``ENABLE`` is marked. A marked round clears the bin's flag and
+       persistence count, and restarts its average (or stops it when the
+       result is not taken).
+     - ``resdet_restart`` on the default, 1-site and 16-site builds, and the
+       detection unit's assertions on marked rounds.
+   * - D-4
+     - Reset is asserted while a snapshot copy runs. The copy writes one more
+       word at the first reset edge, and because the snapshot memory is not
+       cleared that word outlives the reset.
+     - low
+     - The memory's enable is held off while reset is low. The specification
+       states what a slot holds after a reset in mid-copy.
+     - ``log_reset_copy``, and ``a_reset_idle`` in the snapshot unit.
