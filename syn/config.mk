@@ -29,3 +29,7 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# Port clocks follow the built tree before each timing repair
+export PRE_CTS_TCL = $(WK_ROOT)/syn/port_clock.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(WK_ROOT)/syn/port_clock.tcl

@@ -57,7 +57,7 @@ $(PNR_BUILD)/%/synth/wk_pcu.v: $(PNR_BUILD)/%/design.f syn/wk_pcu.sdc tools/pnr.
 # Layout from the netlist: floorplan, placement, clock tree, routing and the GDS
 # merge. The flow's folder is cleared first, because make takes the copied
 # netlist as up to date and would keep older stages.
-$(PNR_BUILD)/%/layout.ok: $(PNR_BUILD)/%/synth/wk_pcu.v syn/config.mk syn/wk_pcu.sdc syn/floorplan.tcl \
+$(PNR_BUILD)/%/layout.ok: $(PNR_BUILD)/%/synth/wk_pcu.v syn/config.mk syn/wk_pcu.sdc syn/floorplan.tcl syn/port_clock.tcl \
   tools/pnr.mk
 	@rm -rf $(PNR_BUILD)/$*/flow $(PNR_BUILD)/$*/summary.txt $@
 	@mkdir -p $(call pnr_results,$(PNR_BUILD)/$*/flow)

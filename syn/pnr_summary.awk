@@ -84,6 +84,11 @@ part >= 4 && /^ports: / {
   sub(/ [^ ]+$/, "", label)
   ports[corner] = ports[corner] sprintf("%s%s %s", ports[corner] == "" ? "" : ", ", label, $NF)
 }
+part >= 4 && /^port clock latency: / {
+  label = $0
+  sub(/^port clock latency: /, "", label)
+  latency[corner] = label " ps"
+}
 part >= 4 && /^worst slack min / {
   value[corner, "hold"] = $4
   seen[corner, "hold"] = 1
@@ -136,6 +141,10 @@ END {
     printf "  %s setup        worst %s, total %s ps\n", name, setup, value[name, "setup_total"]
     printf "  %s hold         worst %s, total %s ps\n", name, hold, value[name, "hold_total"]
     printf "  %s ports        %s\n", name, ports[name] == "" ? "missing" : ports[name] " ps"
+    printf "  %s port clock   %s\n", name, latency[name] == "" ? "missing" : latency[name]
+    if (latency[name] == "") {
+      fail(name " port clock latency missing from the timing log")
+    }
     if (ports[name] == "") {
       fail(name " port slack missing from the timing log")
     }

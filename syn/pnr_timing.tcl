@@ -11,7 +11,11 @@ read_verilog $env(NETLIST)
 link_design wk_pcu
 read_spef $env(SPEF)
 read_sdc $env(SDC)
-set_propagated_clock [all_clocks]
+set_propagated_clock [get_clocks clk]
+
+# Give the port clocks the built tree's latency
+source [file join [file dirname [info script]] port_clock.tcl]
+align_port_clocks
 
 # Summarize setup and hold
 puts "summary: $env(CORNER) corner, propagated clock, extracted wires, slack in ps"
@@ -20,8 +24,7 @@ report_tns -max -digits 1
 report_worst_slack -min -digits 1
 report_tns -min -digits 1
 
-# Show the port paths apart. The ports are timed against the clock at i_clk,
-# while the registers see it only after the tree's insertion delay.
+# Show the port paths apart
 report_clock_latency -digits 1
 foreach {label delay side} {
   "setup from inputs" max from
