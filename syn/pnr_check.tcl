@@ -8,8 +8,10 @@ foreach lef $env(LEFS) {
 read_def $env(DEF)
 set block [ord::get_db_block]
 
-# Count cells with signal pins apart from fill, taps and decaps
+# Count cells with signal pins apart from fill, taps and decaps, and the
+# hold buffers among them, which timing repair names hold*
 set cells 0
+set hold_buffers 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
@@ -32,6 +34,9 @@ foreach inst [$block getInsts] {
   } else {
     incr cells
     set cell_area [expr {$cell_area + $area}]
+    if {[string match hold* [$inst getName]]} {
+      incr hold_buffers
+    }
   }
 }
 
@@ -41,6 +46,7 @@ set units [$block getDbUnitsPerMicron]
 set core_area [expr {[$core dx] * double([$core dy]) / $units / $units}]
 set utilization [expr {100.0 * ($cell_area + $macro_area) / $core_area}]
 puts [format "check: cells %d, macros %d" $cells $macros]
+puts [format "check: hold buffers %d" $hold_buffers]
 puts [format "check: area %.1f um2 in cells, %.1f um2 in macros" $cell_area $macro_area]
 puts [format "check: core %.1f um2, utilization %.1f%%" $core_area $utilization]
 

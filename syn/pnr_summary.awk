@@ -32,6 +32,10 @@ part == 1 && /^check: cells / {
   macros = words[5]
   have["cells"] = 1
 }
+part == 1 && /^check: hold buffers / {
+  hold_buffers = $4
+  have["hold_buffers"] = 1
+}
 part == 1 && /^check: area / {
   cell_area = $3
   macro_area = $7
@@ -108,13 +112,14 @@ END {
   for (key in have) {
     found[key] = 1
   }
-  split("cells area core unrouted routed drc_metric", keys, " ")
+  split("cells hold_buffers area core unrouted routed drc_metric", keys, " ")
   for (i = 1; i in keys; i++) {
     if (!(keys[i] in found)) {
       fail("no " keys[i] " figure in the reports")
     }
   }
   printf "  cells           %s standard cells and %s macros\n", cells, macros
+  printf "  hold buffers    %s\n", hold_buffers
   printf "  area            %s um2 in cells, %s um2 in macros\n", cell_area, macro_area
   printf "  utilization     %s of a %s um2 core\n", utilization, core
   printf "  unrouted nets   %s\n", unrouted
