@@ -129,11 +129,11 @@ estimate, each of which was proved equal to the logic it replaced. The other
 | Size at the slow corner | none given | 435,140 cells (93,102 registers), 60,443.3 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +107.8 ps by the synthesis tool's own timer, in the DVFS sequencers' timeout counters; +681.7 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
 | Hold slack, fast corner | no negative slack | +3.6 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 104,174 cells and the 2 RAM macros at 44.5% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +199.4 ps (an input path), total 0 | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +5.6 ps, total 0 (+37.2 ps at WC) | `make pnr` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 92,067 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +169.2 ps (in the Goertzel pipeline), total 0; ports timed against the integrator's registers, worst input path +256.7 ps | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +6.1 ps, total 0 (+35.6 ps at WC); worst output path +58.1 ps | `make pnr` |
 | Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 82,062 cells, 159 s | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 104,176 cells with the 2 RAM macros, 124 s | `make equiv` (`equiv-routed`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 92,069 cells with the 2 RAM macros, 99 s | `make equiv` (`equiv-routed`) |
 | Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 426,731 cells in 12 netlists, all equivalent in 861 s (wk_goertzel 210,647 cells in 583 s) | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
@@ -181,23 +181,39 @@ either corner, or a missing report.
 `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` adds a second
 size.
 
+The port delays refer to two virtual clocks that stand for an integrator's
+registers clocked in balance with this block, one for the maximum delays
+(setup) and one for the minimum delays (hold). Until the clock tree is built
+every clock is ideal. From then on, before each timing repair of the flow
+and in the check, both take as source latency the earliest and the latest
+clock arrival at the block's flip-flops (syn/port_clock.tcl): the setup clock
+from the slow arrivals, the hold clock from the fast ones. The RAM macros are
+left out, because the tree clocks them about 200 ps ahead of the flip-flops.
+The flow times both corners under one set of constraints, so there the setup
+clock carries the slow corner's latency and the hold clock the fast corner's,
+and the check sets each corner's own.
+
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 87,960 (18,946) | 139,572 (30,373) |
-| Cells after layout, beside 2 RAM macros | 104,174 | 156,835 |
-| Cell area | 14,304.6 um2 | 22,199.6 um2 |
-| Core area, utilization | 33,738.7 um2, 44.5% | 53,192.0 um2, 43.1% |
+| Cells after synthesis (registers) | 87,419 (18,946) | 140,682 (30,373) |
+| Cells after layout, beside 2 RAM macros | 92,067 | 150,477 |
+| Cell area | 13,272.0 um2 | 21,627.4 um2 |
+| Core area, utilization | 33,560.4 um2, 41.7% | 53,354.1 um2, 41.9% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +199.4 ps (0) | +147.9 ps (0) |
-| Worst hold slack at BC (total) | +5.6 ps (0) | +5.0 ps (0) |
-| Hold slack at WC, setup slack at BC | +37.2 ps, +1,029.6 ps | +38.5 ps, +1,016.9 ps |
-| Hold buffers | 12,308 | 10,918 |
-| Run time on 3 threads, synthesis and layout | 36 s and 526 s | 48 s and 477 s |
+| Worst setup slack at WC (total) | +169.2 ps (0) | +170.1 ps (0) |
+| Worst hold slack at BC (total) | +6.1 ps (0) | +6.5 ps (0) |
+| Hold slack at WC, setup slack at BC | +35.6 ps, +1,008.7 ps | +38.9 ps, +977.1 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +256.7 ps, +994.4 ps | +203.5 ps, +1,017.8 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +86.5 ps, +58.1 ps | +91.3 ps, +52.9 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 302.3 to 317.9 ps, 160.2 to 168.9 ps | 375.4 to 389.3 ps, 198.4 to 212.7 ps |
+| Hold buffers | 1,778 | 3,635 |
+| Run time on 3 threads, synthesis and layout | 40 s and 345 s | 43 s and 556 s |
 
 Both columns are from the final RTL. Run times were taken on a shared machine
-under load. The worst setup path at both sizes runs from an APB address input
-through the register decode, and the clock tree's latency at WC is 65 to
-297 ps on the small build.
+under load. The worst setup path at both sizes lies in the Goertzel
+pipeline and its magnitude engine. With the ports timed against the clock at
+i_clk instead, the same sizes took 12,308 and 10,918 hold buffers, most of
+them on the input paths.
 
 ## Sign-off checks
 
@@ -257,20 +273,18 @@ the figures and what no test reaches.
   OpenSTA without wires gives +681.7 ps.
 - The layout runs at reduced sizes only. The default build (435,140 cells) is
   synthesized and timed by `make synth` but not laid out.
-- Ports are timed against the clock at i_clk, while the registers see it
-  after the clock tree's insertion delay (up to 297 ps at WC on the small
-  build). Hold repair therefore pads the input paths with delay cells (12,308
-  hold buffers, an eighth of the cells after layout), and against an
-  integrator's registers clocked in balance with this block the input paths
-  would lose about the insertion delay at WC and could miss setup (worst
-  input path +199.4 ps as timed). A trial with the ports timed against a
-  virtual clock of 250 ps source latency cut the hold buffers at the clock
-  tree stage from 18,903 to 339 but left 106 output paths short of hold at BC
-  (worst -15.6 ps), so it was not adopted.
-- Hold slack after layout is thin (+5.6 ps and +5.0 ps at BC at the two
-  sizes), with a hold uncertainty of 20 ps against 50 ps for setup. The
-  number of hold buffers varies widely between runs (21,995 and 34,891 in
-  earlier runs of the two sizes).
+- The port timing assumes that the integrator's registers see the clock
+  within the window of this block's flip-flops at each corner (302 to 318 ps
+  at WC and 160 to 169 ps at BC on the small build). Inside the flow the hold
+  clock carries the fast corner's latency at the slow corner too, so input
+  paths get more hold buffers than the slow corner needs. A path between a
+  port and a RAM macro, which the tree clocks about 200 ps early, is timed
+  with the macro's own clock arrival.
+- Hold slack after layout is thin (+6.1 ps and +6.5 ps at BC at the two
+  sizes), with a hold uncertainty of 20 ps against 50 ps for setup. With
+  the ports timed against the clock at i_clk the number of hold buffers
+  varied widely between runs (21,995 and 34,891 in earlier runs of the two
+  sizes). Its spread under the present port timing was not measured.
 - Only the router's own DRC is checked. The platform's KLayout DRC was left
   out of `make pnr` because a trial on the small build got through 11 of its
   272 rules in 12 minutes. No LVS was run, and the RAM macros are the platform's abstract fake RAMs,
