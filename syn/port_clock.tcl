@@ -40,6 +40,11 @@ proc ::align_port_clocks {} {
 # Align the port clocks before each timing repair of a layout step. The
 # flow calls the same procedure after the clock tree and after global
 # routing, each time with the parasitics that the repair then uses.
+# The flow's own procedure is checked for, so that a flow without it stops
+# here instead of repairing against ideal port clocks.
+if {[info exists ::env(SCRIPTS_DIR)] && [info procs ::repair_timing_helper] eq {}} {
+  error "the flow has no repair_timing_helper to align the port clocks before"
+}
 if {[info procs ::repair_timing_helper] ne {} && [info procs ::repair_timing_unaligned] eq {}} {
   rename ::repair_timing_helper ::repair_timing_unaligned
   proc ::repair_timing_helper {args} {
