@@ -207,7 +207,7 @@ and the check sets each corner's own.
 | Worst port paths at BC: hold from inputs, to outputs | +86.5 ps, +58.1 ps | +91.3 ps, +52.9 ps |
 | Port clock latency, setup clock at WC, hold clock at BC | 302.3 to 317.9 ps, 160.2 to 168.9 ps | 375.4 to 389.3 ps, 198.4 to 212.7 ps |
 | Hold buffers | 1,778 | 3,635 |
-| Run time on 3 threads, synthesis and layout | 40 s and 345 s | 43 s and 556 s |
+| Run time on 3 threads, synthesis and layout | 40 s and 310 s | 43 s and 475 s |
 
 Both columns are from the final RTL. Run times were taken on a shared machine
 under load. The worst setup path at both sizes lies in the Goertzel
