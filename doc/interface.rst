@@ -1189,7 +1189,7 @@ So the proportional gain is ``KP / 256`` and the integral gain per period is
 ``KI / 2**(16 + KI_SHIFT)``, both in power units of budget per power unit of
 error (per current unit for limiter 2). All three outputs change together at
 edge ``s + 73``, and the unit's own ``o_done`` is high in the cycle after. Every
-output is 2**22 - 1 and every integrator 0 after reset.
+output is 2**22 - 1 after reset.
 
 Budget
 ~~~~~~
@@ -1235,6 +1235,18 @@ A limiter that does not set the budget therefore does not wind up, and it
 takes over from the present budget with no jump. While the trip holds the
 emergency level every integrator restarts from that level, and the limiters
 resume from it when the trip clears.
+
+Before the first step, every integrator follows the budget. It is 0 after
+reset, and at every edge up to and including edge ``s + 41`` of the first
+strobe, which ends the cycle in which the first step starts, it becomes the
+budget of the cycle before that edge times 2**24. The first step then starts
+from the budget in force when it starts, as every later step starts from its
+last rewrite. A limiter whose ``ENABLE`` is applied at the first strobe edge,
+together with the ceiling, leaves the budget at the ceiling while its average
+is below its limit. Note that a later apply has no such start. A limiter
+enabled after the first step starts from its last rewrite and its last output,
+which were formed under the old ceiling (0 after reset), so you should commit
+the ceiling and the limiter settings before the first strobe.
 
 Recommended gains
 ~~~~~~~~~~~~~~~~~
