@@ -41,6 +41,8 @@ module wk_cap
 
   logic     [      STEP_W-1:0]              step_r;
   logic                                     running;
+  logic                                     first_pending_r;
+  logic                                     windup;
 
   logic     [NUM_LIMITERS-1:0][  AVG_W-1:0] average;
   logic     [NUM_LIMITERS-1:0][ERROR_W-1:0] error;
@@ -77,6 +79,19 @@ module wk_cap
       step_r <= '0;
     end
   end
+
+  // Rewrite every integrator from the budget until the first step starts, so
+  // that the first step runs from the budget like any later one. No lane can
+  // bind then, because every output still holds its reset value.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      first_pending_r <= 1'b1;
+    end else if (i_start) begin
+      first_pending_r <= 1'b0;
+    end
+  end
+
+  assign windup = first_pending_r || (step_r == STEP_WINDUP);
 
   // ------------------------------------------------------------------
   // Shared multiplier
@@ -147,7 +162,7 @@ module wk_cap
         .i_take_p  (take_p[lane]),
         .i_take_k  (take_k[lane]),
         .i_publish (step_r == STEP_PUBLISH),
-        .i_windup  (step_r == STEP_WINDUP),
+        .i_windup  (windup),
         .i_average (average[lane]),
         .i_limit   (i_cfg.limiter[lane].limit),
         .i_ki_shift(i_cfg.limiter[lane].ki_shift),
@@ -250,6 +265,28 @@ module wk_cap
   endproperty
   a_trip_emergency :
   assert property (p_trip_emergency);
+
+  // No lane binds while the integrators follow the budget
+  property p_first_free;
+    @(posedge i_clk) disable iff (!i_rst_n) first_pending_r |-> (binding_lane == '0);
+  endproperty
+  a_first_free :
+  assert property (p_first_free);
+
+  // Every integrator holds the budget until the first step starts
+  for (genvar lane = 0; lane < NUM_LIMITERS; lane++) begin : g_first_track
+    property p_first_track;
+      @(posedge i_clk) disable iff (!i_rst_n) $past(
+          i_rst_n
+      ) && $past(
+          first_pending_r
+      ) |-> (o_integral[lane] == $past(
+          budget
+      ));
+    endproperty
+    a_first_track :
+    assert property (p_first_track);
+  end
 
   // A new period never starts while the last is in work
   property p_start_idle;
