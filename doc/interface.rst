@@ -1189,7 +1189,7 @@ So the proportional gain is ``KP / 256`` and the integral gain per period is
 ``KI / 2**(16 + KI_SHIFT)``, both in power units of budget per power unit of
 error (per current unit for limiter 2). All three outputs change together at
 edge ``s + 73``, and the unit's own ``o_done`` is high in the cycle after. Every
-output is 2**22 - 1 after reset.
+output is 2**22 - 1 and every integrator 0 after reset.
 
 Budget
 ~~~~~~
@@ -1200,7 +1200,8 @@ active ``BUDGET_CEIL`` (the ceiling ``C``) and the trip ``o_trip``.
 
 - While the trip is set, the budget is ``min(EMERGENCY, C)``.
 - Otherwise it is the lowest of ``C`` and the outputs of the enabled
-  limiters.
+  limiters, except that a limiter takes no part in the cycle after the edge
+  that applies its ``ENABLE`` (see `Enabling a limiter`_).
 
 The binding input names what sets the budget: 4 for the trip, 0 for the
 ceiling when no enabled output is below ``C``, or else the lowest-numbered
@@ -1236,17 +1237,34 @@ takes over from the present budget with no jump. While the trip holds the
 emergency level every integrator restarts from that level, and the limiters
 resume from it when the trip clears.
 
-Before the first step, every integrator follows the budget. It is 0 after
-reset, and at every edge up to and including edge ``s + 41`` of the first
-strobe, which ends the cycle in which the first step starts, it becomes the
-budget of the cycle before that edge times 2**24. The first step then starts
-from the budget in force when it starts, as every later step starts from its
-last rewrite. A limiter whose ``ENABLE`` is applied at the first strobe edge,
-together with the ceiling, leaves the budget at the ceiling while its average
-is below its limit. Note that a later apply has no such start. A limiter
-enabled after the first step starts from its last rewrite and its last output,
-which were formed under the old ceiling (0 after reset), so you should commit
-the ceiling and the limiter settings before the first strobe.
+Enabling a limiter
+~~~~~~~~~~~~~~~~~~
+
+A limiter that you enable takes over from the ceiling with no jump. Settings
+are applied only at strobe edges, so an ``ENABLE`` bit changes from 0 to 1 at
+a strobe edge ``s``. At edge ``s + 1`` the output of that limiter becomes
+``C`` and its integrator ``C * 2**24``, where ``C`` is the ceiling in force
+after the apply at edge ``s``, including a ceiling applied at that edge.
+
+In the cycle between edges ``s`` and ``s + 1`` the limiter takes no part in
+the budget or the binding input. Because an output equal to ``C`` never
+lowers the budget and is never binding, that cycle has the budget and binding
+input that the limiter would give with its new output. The allocation pass
+that starts in that cycle therefore never sees the output that the limiter
+formed while it was disabled, and enabling a limiter raises no limit event by
+itself. A read of ``CAP_OUTPUT`` or ``CAP_INTEGRAL`` that samples that cycle
+returns the old value.
+
+The step of the same period starts at edge ``s + 41`` from ``C * 2**24``, and
+at edge ``s + 74`` the integrator is rewritten by the anti-windup rule, so it
+takes the budget unless the limiter is binding then. The restart at edge
+``s + 1`` comes after the rewrite of the last period and before the step of
+this one, so it never meets the use of an integrator or its rewrite. An
+``ENABLE`` that stays 1 or goes to 0 changes no output or integrator, and a
+limiter that is disabled leaves the budget at edge ``s``.
+
+Every limiter is disabled after reset, so no limiter ever starts from the
+reset values of the integrators and outputs.
 
 Recommended gains
 ~~~~~~~~~~~~~~~~~
@@ -1272,6 +1290,14 @@ Requests that meet
      - Outcome
    * - Ceiling, ``EMERGENCY`` or an ``ENABLE`` bit applied at edge ``s``
      - The pass that starts in the next cycle uses the new budget.
+   * - ``ENABLE`` set and the ceiling changed, both applied at edge ``s``
+     - The limiter restarts at edge ``s + 1`` from the new ceiling, and the
+       pass that starts in the next cycle uses the budget formed with the new
+       ceiling.
+   * - ``ENABLE`` set at edge ``s`` while another limiter is binding
+     - The other limiter stays binding. The new limiter restarts from ``C``
+       at edge ``s + 1``, steps from ``C`` at edge ``s + 73``, and at edge
+       ``s + 74`` its integrator follows the anti-windup rule.
    * - Limit or gain applied at edge ``s``
      - The step of that period (outputs at ``s + 73``) uses it.
    * - Trip set or cleared at edge ``s + 73``
