@@ -41,8 +41,10 @@ module wk_cap
 
   logic     [      STEP_W-1:0]              step_r;
   logic                                     running;
-  logic                                     first_pending_r;
-  logic                                     windup;
+  logic     [NUM_LIMITERS-1:0]              enable;
+  logic     [NUM_LIMITERS-1:0]              enable_r;
+  logic     [NUM_LIMITERS-1:0]              restart;
+  logic     [NUM_LIMITERS-1:0]              counted;
 
   logic     [NUM_LIMITERS-1:0][  AVG_W-1:0] average;
   logic     [NUM_LIMITERS-1:0][ERROR_W-1:0] error;
@@ -80,18 +82,23 @@ module wk_cap
     end
   end
 
-  // Rewrite every integrator from the budget until the first step starts, so
-  // that the first step runs from the budget like any later one. No lane can
-  // bind then, because every output still holds its reset value.
+  // Restart a limiter from the ceiling at the edge after its enable is
+  // applied. It takes no part in the budget until then, which forms the same
+  // budget and binding input as an output at the ceiling would.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      first_pending_r <= 1'b1;
-    end else if (i_start) begin
-      first_pending_r <= 1'b0;
+      enable_r <= '0;
+    end else begin
+      enable_r <= enable;
     end
   end
 
-  assign windup = first_pending_r || (step_r == STEP_WINDUP);
+  for (genvar lane = 0; lane < NUM_LIMITERS; lane++) begin : g_enable
+    assign enable[lane] = i_cfg.limiter[lane].enable;
+  end
+
+  assign restart = enable & ~enable_r;
+  assign counted = enable & enable_r;
 
   // ------------------------------------------------------------------
   // Shared multiplier
@@ -162,7 +169,8 @@ module wk_cap
         .i_take_p  (take_p[lane]),
         .i_take_k  (take_k[lane]),
         .i_publish (step_r == STEP_PUBLISH),
-        .i_windup  (windup),
+        .i_windup  (step_r == STEP_WINDUP),
+        .i_restart (restart[lane]),
         .i_average (average[lane]),
         .i_limit   (i_cfg.limiter[lane].limit),
         .i_ki_shift(i_cfg.limiter[lane].ki_shift),
@@ -192,15 +200,15 @@ module wk_cap
 
     left         = i_ceiling;
     left_binding = BIND_CEILING;
-    if (i_cfg.limiter[0].enable && (outputs[0] < i_ceiling)) begin
+    if (counted[0] && (outputs[0] < i_ceiling)) begin
       left         = outputs[0];
       left_binding = BIND_SHORT;
     end
 
-    right_valid   = i_cfg.limiter[1].enable || i_cfg.limiter[2].enable;
+    right_valid   = counted[1] || counted[2];
     right         = outputs[1];
     right_binding = BIND_LONG;
-    if (!i_cfg.limiter[1].enable || (i_cfg.limiter[2].enable && (outputs[2] < outputs[1]))) begin
+    if (!counted[1] || (counted[2] && (outputs[2] < outputs[1]))) begin
       right         = outputs[2];
       right_binding = BIND_CURRENT;
     end
@@ -249,12 +257,12 @@ module wk_cap
   a_budget_ceiling :
   assert property (p_budget_ceiling);
 
-  // No enabled limiter is below the budget outside a trip
+  // No counted limiter is below the budget outside a trip
   property p_budget_lowest;
     @(posedge i_clk) disable iff (!i_rst_n) !i_trip |-> (
-        (!i_cfg.limiter[0].enable || budget <= outputs[0]) &&
-        (!i_cfg.limiter[1].enable || budget <= outputs[1]) &&
-        (!i_cfg.limiter[2].enable || budget <= outputs[2]));
+        (!counted[0] || budget <= outputs[0]) &&
+        (!counted[1] || budget <= outputs[1]) &&
+        (!counted[2] || budget <= outputs[2]));
   endproperty
   a_budget_lowest :
   assert property (p_budget_lowest);
@@ -266,26 +274,26 @@ module wk_cap
   a_trip_emergency :
   assert property (p_trip_emergency);
 
-  // No lane binds while the integrators follow the budget
-  property p_first_free;
-    @(posedge i_clk) disable iff (!i_rst_n) first_pending_r |-> (binding_lane == '0);
+  // An enable is applied only while no step is in work, so a restart never
+  // meets the use or the rewrite of an integrator
+  property p_restart_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) (restart != '0) |-> !running;
   endproperty
-  a_first_free :
-  assert property (p_first_free);
+  a_restart_idle :
+  assert property (p_restart_idle);
 
-  // Every integrator holds the budget until the first step starts
-  for (genvar lane = 0; lane < NUM_LIMITERS; lane++) begin : g_first_track
-    property p_first_track;
-      @(posedge i_clk) disable iff (!i_rst_n) $past(
-          i_rst_n
-      ) && $past(
-          first_pending_r
-      ) |-> (o_integral[lane] == $past(
-          budget
+  // A newly enabled limiter starts at the ceiling and never binds on its old output
+  for (genvar lane = 0; lane < NUM_LIMITERS; lane++) begin : g_restart_check
+    property p_restart_lane;
+      @(posedge i_clk) disable iff (!i_rst_n) restart[lane] |-> !binding_lane[lane] ##1 (
+          outputs[lane] == $past(
+          i_ceiling
+      )) && (o_integral[lane] == $past(
+          i_ceiling
       ));
     endproperty
-    a_first_track :
-    assert property (p_first_track);
+    a_restart_lane :
+    assert property (p_restart_lane);
   end
 
   // A new period never starts while the last is in work

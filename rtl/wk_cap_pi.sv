@@ -13,6 +13,7 @@ module wk_cap_pi
     input logic i_take_k,
     input logic i_publish,
     input logic i_windup,
+    input logic i_restart,
 
     // Operands
     input logic    [     AVG_W-1:0] i_average,
@@ -137,11 +138,16 @@ module wk_cap_pi
     end
   end
 
-  // Publish the output, then rewrite the integrator from the budget in force
+  // Publish the output, then rewrite the integrator from the budget in force.
+  // A restart after the enable is applied outranks both, although the two
+  // never meet while settings move only at strobe edges.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       output_r <= '1;
       integ_r  <= '0;
+    end else if (i_restart) begin
+      output_r <= i_ceiling;
+      integ_r  <= {i_ceiling, INTEG_FRAC'(0)};
     end else begin
       if (i_publish) output_r <= work_r;
       if (i_windup) begin
@@ -167,16 +173,27 @@ module wk_cap_pi
 `ifndef SYNTHESIS
   // A binding integrator stays within the ceiling
   property p_binding_clamp;
-    @(posedge i_clk) disable iff (!i_rst_n) i_windup && i_binding |=> integ_r <= {$past(
+    @(posedge i_clk) disable iff (!i_rst_n) i_windup && !i_restart && i_binding |=> integ_r <= {$past(
         i_ceiling
     ), INTEG_FRAC'(0)};
   endproperty
   a_binding_clamp :
   assert property (p_binding_clamp);
 
+  // A restart starts the lane from the ceiling
+  property p_restart_ceiling;
+    @(posedge i_clk) disable iff (!i_rst_n) i_restart |=> (output_r == $past(
+        i_ceiling
+    )) && (integ_r == {$past(
+        i_ceiling
+    ), INTEG_FRAC'(0)});
+  endproperty
+  a_restart_ceiling :
+  assert property (p_restart_ceiling);
+
   // A lane that does not bind tracks the budget
   property p_track_budget;
-    @(posedge i_clk) disable iff (!i_rst_n) i_windup && !i_binding |=> integ_r == {$past(
+    @(posedge i_clk) disable iff (!i_rst_n) i_windup && !i_restart && !i_binding |=> integ_r == {$past(
         i_budget
     ), INTEG_FRAC'(0)};
   endproperty
