@@ -46,6 +46,22 @@ WAIVERS := rtl/wk_pcu.vlt
 
 # Options shared by every simulation build
 SIM_CHECKS := --vpi --assert --x-assign unique --x-initial unique -Wno-fatal
+
+# Unit testbenches are built by Verilator, which counts coverage
+TB_VERILATE ?= $(VERILATOR)
+
+# Coverage of every model that make test runs, so that make coverage merges the
+# data of that run: line and branch points, the cover properties bound into the
+# units, and a writer bound into the top that saves the counts as the model ends.
+# COVERAGE=0 builds plain models.
+COVERAGE ?= 1
+COV_SV := dv/coverage/wk_cover_points.sv dv/coverage/wk_coverage_dump.sv
+COV_CPP := dv/coverage/wk_coverage_dump.cpp
+ifeq ($(COVERAGE),1)
+cov_verilate = --coverage-line --coverage-user +define+WK_COVERAGE_TOP=$1 $(COV_SV)
+COV_SOURCES := $(ROOT)/$(COV_CPP)
+endif
+
 SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) $(SIM_CHECKS)
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
 
@@ -96,6 +112,12 @@ wk_harness.h.gch: wk_harness.h V$(TOP).h
 	$$(OBJCACHE) $$(CXX) $$(CXXFLAGS) $$(CPPFLAGS) $(SIM_OPT_HARNESS) -x c++-header $$< -o $$@
 endef
 
+# Rebuild every model when its instrumentation or optimization changes
+MODEL_OPTIONS := $(BUILD)/model_options.txt
+MODEL_OPTIONS_TEXT := COVERAGE=$(COVERAGE) SIM_OPT_FAST=$(SIM_OPT_FAST) SIM_OPT_SLOW=$(SIM_OPT_SLOW) SIM_OPT_GLOBAL=$(SIM_OPT_GLOBAL)
+$(shell mkdir -p $(BUILD) && { echo '$(MODEL_OPTIONS_TEXT)' | cmp -s - $(MODEL_OPTIONS) || echo '$(MODEL_OPTIONS_TEXT)' > $(MODEL_OPTIONS); })
+MODEL_DEPS := $(MODEL_OPTIONS) $(COV_SV) $(COV_CPP)
+
 .PHONY: all lint test elab formal synth mutants measure sims tbs clean tool-list
 all: lint test elab
 
@@ -119,14 +141,14 @@ $(BUILD)/lint/%.ok: $(RTL_SOURCES)
 SIM_BINS := $(BUILDS:%=$(BUILD)/sim_%/wk_sim)
 sims: $(SIM_BINS)
 
-$(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS)
+$(BUILD)/sim_%/wk_sim: $(RTL_SOURCES) $(HARNESS_DEPS) $(MODEL_DEPS)
 	@rm -f $@
 	@echo "build: sim_$*"
 	$(shell mkdir -p $(@D))$(file >$(@D)/wk_harness.h,$(SIM_HARNESS_PCH))$(file >$(@D)/wk_build.mk,$(SIM_BUILD_MK))
 	@start=$$(date +%s); \
 	{ $(SIM_VERILATE_TOP) $(SIM_FLAGS_TOP) --top-module $(TOP) $(WAIVERS) -F rtl/builds/$*.f \
-	    -CFLAGS "$(SIM_CXX_FLAGS_TOP) $(call harness_defines,$*)" \
-	    -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) && \
+	    $(call cov_verilate,$(TOP)) -CFLAGS "$(SIM_CXX_FLAGS_TOP) $(call harness_defines,$*)" \
+	    -Mdir $(@D) -o wk_sim $(addprefix $(ROOT)/,$(HARNESS_SOURCES)) $(COV_SOURCES) && \
 	  $(MAKE) --no-print-directory -C $(@D) -f V$(TOP).mk -f wk_build.mk; } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: sim_$* FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: sim_$* done in $$(( $$(date +%s) - start )) s"
@@ -146,20 +168,20 @@ define tb_build
 	@rm -f $@
 	@echo "build: $3"
 	@start=$$(date +%s); \
-	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f $(TB_RTL_$1) \
-	  -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$2" \
-	  -Mdir $(@D) -o tb_$1 $(addprefix $(ROOT)/,$(TB_SOURCES_$1)) \
+	$(TB_VERILATE) $(SIM_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f $(TB_RTL_$1) \
+	  $(call cov_verilate,wk_$1) -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$2" \
+	  -Mdir $(@D) -o tb_$1 $(addprefix $(ROOT)/,$(TB_SOURCES_$1)) $(COV_SOURCES) \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
 endef
 
-$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*) $(TB_RTL_alloc)
+$(BUILD)/tb_alloc_%/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(MODEL_DEPS) $(wildcard dv/tb/alloc/*) $(TB_RTL_alloc)
 	$(call tb_build,alloc,$*,tb_alloc_$*)
 
-$(BUILD)/tb_dvfs_%/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
+$(BUILD)/tb_dvfs_%/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(MODEL_DEPS) $(wildcard dv/tb/dvfs/*)
 	$(call tb_build,dvfs,$*,tb_dvfs_$*)
 
-$(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/dvfs/*)
+$(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(MODEL_DEPS) $(wildcard dv/tb/dvfs/*)
 	$(call tb_build,dvfs,32,tb_dvfs)
 
 # Testbenches and flows that bring their own rules

@@ -8,3 +8,8 @@ module wk_coverage_dump;
   final wk_coverage_write();
 
 endmodule
+
+// Bind the writer into the model's top, which the build names
+`ifdef WK_COVERAGE_TOP
+bind `WK_COVERAGE_TOP wk_coverage_dump u_coverage_dump ();
+`endif
