@@ -1,6 +1,8 @@
 # Tool commands
 
-# Simulator for the unit testbenches (Verilator's options)
+# Simulator for the proof wrappers and the allocator invariants of make formal
+# (Verilator's options). The models of make test are built by Verilator, because
+# poppy verilate writes no coverage counts.
 SIM_VERILATE ?= poppy verilate --cache $(SIM_CACHE)
 
 # Simulator for the top-level harness builds. poppy verilate ran the whole
