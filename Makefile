@@ -74,7 +74,8 @@ SIM_CXX_FLAGS_TOP := -std=c++17 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT
 
 # Optimization of the model's per-cycle code, its set-up code, the Verilator
 # runtime and the harness. The per-cycle code stays at -O1, because at -O0 the
-# default build's tests ran four to five times slower.
+# default build's tests ran four to five times slower, and with coverage counts
+# -O2 ran them no faster for 1.7 times the compile time.
 SIM_OPT_FAST ?= -O1
 SIM_OPT_SLOW ?= -O0
 SIM_OPT_GLOBAL ?= -O1
