@@ -65,6 +65,9 @@ endif
 SIM_FLAGS := --cc --exe --build -j $(BUILD_JOBS) $(SIM_CHECKS)
 CXX_FLAGS := -std=c++17 -O1 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT)/dv/tb/common -I$(ROOT)/sw
 
+# Unit testbenches, compiled by a recursive make that shares make's job slots
+TB_FLAGS := --cc --exe $(SIM_CHECKS)
+
 # Top-level builds. Verilator only writes the model, one C++ file per class and
 # none grouped, and a recursive make compiles it. That way every build draws on
 # the same job slots, and a mutant copy recompiles only the files that its change
@@ -169,9 +172,10 @@ define tb_build
 	@rm -f $@
 	@echo "build: $3"
 	@start=$$(date +%s); \
-	$(TB_VERILATE) $(SIM_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f $(TB_RTL_$1) \
-	  $(call cov_verilate,wk_$1) -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$2" \
-	  -Mdir $(@D) -o tb_$1 $(addprefix $(ROOT)/,$(TB_SOURCES_$1)) $(COV_SOURCES) \
+	{ $(TB_VERILATE) $(TB_FLAGS) --top-module wk_$1 -GNUM_CORES=$2 $(WAIVERS) -F rtl/wk_pcu.f $(TB_RTL_$1) \
+	    $(call cov_verilate,wk_$1) -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=$2" \
+	    -Mdir $(@D) -o tb_$1 $(addprefix $(ROOT)/,$(TB_SOURCES_$1)) $(COV_SOURCES) && \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vwk_$1.mk; } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
 endef

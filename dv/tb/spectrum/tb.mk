@@ -1,6 +1,9 @@
 # Spectrum chain testbench, as tb_spectrum_<sites><bins> (two digits each) or
 # tb_spectrum for 16 sites of 16 bins
 
+# Optimization of the chain's model. At -O1 tb_spectrum.1 ran 12% slower.
+SPECTRUM_OPT ?= -O2
+
 SPECTRUM_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) $(wildcard dv/tb/spectrum/* dv/tb/common/* dv/spectrum/*)
 
 # Build one chain: sites, bins, folder. The chain reads no signal through VPI,
@@ -10,10 +13,11 @@ define spectrum_tb_build
 	@rm -f $@
 	@echo "build: $3"
 	@start=$$(date +%s); \
-	$(TB_VERILATE) $(filter-out --vpi,$(SIM_FLAGS)) --top-module wk_spectrum_chain -GNUM_SITES=$1 -GNUM_BINS=$2 $(WAIVERS) \
-	  -F rtl/wk_pcu.f dv/tb/spectrum/wk_spectrum_chain.sv $(call cov_verilate,wk_spectrum_chain) \
-	  -CFLAGS "$(CXX_FLAGS) -O2 -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"" \
-	  -Mdir $(@D) -o tb_spectrum $(ROOT)/dv/tb/spectrum/tb_spectrum.cpp $(COV_SOURCES) \
+	{ $(TB_VERILATE) $(filter-out --vpi,$(TB_FLAGS)) --top-module wk_spectrum_chain -GNUM_SITES=$1 -GNUM_BINS=$2 $(WAIVERS) \
+	    -F rtl/wk_pcu.f dv/tb/spectrum/wk_spectrum_chain.sv $(call cov_verilate,wk_spectrum_chain) \
+	    -CFLAGS "$(CXX_FLAGS) $(SPECTRUM_OPT) -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"" \
+	    -Mdir $(@D) -o tb_spectrum $(ROOT)/dv/tb/spectrum/tb_spectrum.cpp $(COV_SOURCES) && \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vwk_spectrum_chain.mk; } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
 endef
