@@ -385,30 +385,108 @@ scaled pass, a pass with every core boosting, and each ``PSLVERR`` case.
 Coverage
 --------
 
-``make coverage`` measures what the test list reaches in the RTL. It builds
-every model that the list names again with Verilator's line and cover-point
-coverage, runs the whole list with one data file per test, merges the files
-with ``verilator_coverage`` and writes ``coverage/report.txt`` in the build
-folder. The requirement is 90% of the line points and 90% of the branch
-points, and every cover point hit at least once. The target fails when a
-figure is below 90%, a cover point is never hit, a build fails, a test crashes,
-times out or fails without being a known issue, a data file is missing or a
-line of the merged data cannot be parsed.
+``make coverage`` measures what the test list reaches in the RTL. Every model
+that ``make test`` builds carries Verilator's line, branch and cover-point
+counts, and each test writes its own data file,
+``coverage/data/<test>/coverage.dat`` in the build folder. ``make coverage``
+merges the files of the last ``make test`` with ``verilator_coverage`` and
+writes ``coverage/report.txt``. It builds and runs nothing itself, so the
+usual sequence is:
 
 .. code-block:: sh
 
-   make coverage BUILD=$PWD/build JOBS=3 BUILD_JOBS=1
+   make test JOBS=4
+   make coverage
 
-The models are built at ``-O0`` (``COV_OPT``). On the shared machine one
-top-level coverage build took 8 to 10 minutes, and the tests ran 15 to 35
-times slower than in ``make test``, so a full run takes about two hours at
-three jobs. The unit testbenches are built with Verilator for this target,
-because the simulator they normally run on counts no coverage. The figures therefore cover the seven top-level builds
-(``default``, ``cores4``, ``cores64``, ``sites1``, ``sites16``, ``bins2`` and
-``bins16``) and the unit testbenches of the allocator, the sequencers, the
-CORDIC, the magnitude engine and the spectrum chain. A point counts as hit
-when any test of any build reaches it. A test that fails as a known issue is
-run, but its data is left out.
+The requirement is 90% of the line points and 90% of the branch points, and
+every cover point hit at least once. The target fails when a figure is below
+90%, a cover point is never hit, a test of the list failed without being a
+known issue, a test that passed left no data file, an exclusion no longer
+matches the source, or a line of the merged data cannot be parsed. A test
+whose data is missing or older than its binary, or that was run with other
+options than the list now gives, runs again first. With
+``COVERAGE_RERUN=0``, as CI calls it, such a test fails the target instead.
+A test that fails as a known issue is run, but its data is left out.
+
+The unit testbenches of the allocator, the sequencers, the CORDIC, the
+magnitude engine and the spectrum chain are built by Verilator, because the
+simulator's models write a data file without points. The figures therefore
+cover the seven top-level builds (``default``, ``cores4``, ``cores64``,
+``sites1``, ``sites16``, ``bins2`` and ``bins16``) and every unit
+testbench. A point counts as hit when any test of any build reaches it.
+``COVERAGE=0`` builds plain models, for example to time a test without the
+counts.
+
+Speed of the counted models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The counts slow the models down. The table gives the user time of five tests
+of the default build, each run with a plain model and with a counted one built
+at two optimization levels of the per-cycle code, one after another on the
+shared machine. The counted models are built at ``-O1`` (``SIM_OPT_FAST``), the
+level of the plain ones, because ``-O2`` ran no faster and took longer to
+compile.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test (default build)
+     - Plain model
+     - Counted, ``-O1``
+     - Counted, ``-O2``
+   * - ``droop_hysteresis.1``
+     - 0.75 s
+     - 1.17 s (1.56x)
+     - 1.54 s (2.05x)
+   * - ``resonance.11``
+     - 5.75 s
+     - 10.92 s (1.90x)
+     - 13.39 s (2.33x)
+   * - ``cap_random.1``
+     - 4.76 s
+     - 6.90 s (1.45x)
+     - 10.49 s (2.20x)
+   * - ``dvfs_ramp.1``
+     - 15.42 s
+     - 32.56 s (2.11x)
+     - 33.76 s (2.19x)
+   * - ``alloc_random.1``
+     - 17.50 s
+     - 30.93 s (1.77x)
+     - 42.54 s (2.43x)
+   * - Sum
+     - 44.18 s
+     - 82.48 s (1.87x)
+     - 101.72 s (2.30x)
+
+The models were built from the RTL of commit 51606dc. A second run of the
+plain and the ``-O1`` models gave 1.80 times in sum. The counted ``-O1``
+build of the default model took 4 min 8 s of compiler time,
+and the ``-O2`` build 7 min 12 s with the harness files already in the
+compiler cache. The spectrum chain of the unit testbench stays at ``-O2``
+(``SPECTRUM_OPT``), at which ``tb_spectrum.1`` ran 12% faster than at ``-O1``.
+
+The unit testbenches ran as fast or faster under Verilator, except the
+spectrum chain. The table gives the user time of one test each, built by the
+simulator as before and by Verilator with the counts, run one after the other.
+The spectrum chain took about as long in a plain Verilator build (31.36 s), so
+its cost is that of the simulator change, not of the counts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Simulator
+     - Verilator, counted
+   * - ``tb_alloc_32.1``
+     - 5.00 s
+     - 1.80 s
+   * - ``tb_dvfs.1``
+     - 4.86 s
+     - 4.84 s
+   * - ``tb_spectrum.1``
+     - 13.50 s
+     - 33.31 s
 
 What is counted
 ~~~~~~~~~~~~~~~
@@ -424,16 +502,20 @@ branch that no build elaborates makes no point at all, so it is neither
 counted nor reported.
 
 The report gives the line and branch points hit per RTL file, per unit and in
-total, the points each exclusion removed, and every cover point with its
-count. ``coverage/uncovered.txt`` in the build folder lists every point
-missed with its source line, and ``coverage/annotated`` holds each source
-file with the count of every point.
+total, the points each exclusion removed with its reason, and every cover
+point with its count. ``coverage/uncovered.txt`` in the build folder lists
+every point missed with its source line, and ``coverage/annotated`` holds each
+source file with the count of every point.
 
 Exclusions
 ~~~~~~~~~~
 
 ``dv/coverage/exclusions.txt`` lists what the figures leave out, each with its
-reason. Nothing else is excluded.
+reason. Nothing else is excluded. A rule can take out whole files, the blocks
+under a macro, one function, or one source line, optionally only its points of
+one kind. A line rule also gives the text of its line, and ``make coverage``
+fails when the line no longer reads so, or when a line or function rule takes
+out no point, so that an edit of the RTL cannot move a rule onto other code.
 
 .. list-table::
    :header-rows: 1
@@ -449,6 +531,23 @@ reason. Nothing else is excluded.
    * - Blocks under ```ifndef SYNTHESIS`` and ```ifdef WK_ALLOC_CHECKS``
      - Assertion checkers and their helper registers, which synthesis leaves
        out. They run in every test.
+   * - The ``default`` arms of the pass state machine (``wk_alloc``) and the
+       sweep state machine (``wk_sweep``)
+     - Reset puts the state register in a named state, and every assignment
+       gives it one, each with its own arm.
+   * - The ``default`` arm of the limiter register decode (``wk_regs_cap``)
+     - The select is a 2-bit field whose four values each have an arm.
+   * - The ``default`` arms of the register writes of ``wk_regs_damp`` and
+       ``wk_regs_telem``
+     - A write reaches the region only when it is legal, and every legal
+       register has an arm.
+   * - The held arm of the good-sample count (``wk_sense_site``)
+     - The count takes its next value only while that is below the good
+       limit, at most ``COUNT_MAX``, so it never reaches ``COUNT_MAX``.
+   * - The copy of the last word of an odd bin count (``wk_snapshot``)
+     - Every build and testbench has an even ``NUM_BINS``.
+   * - The function ``first_core`` (``wk_telem``)
+     - It runs only at elaboration, to compute a parameter.
 
 Cover properties
 ~~~~~~~~~~~~~~~~
@@ -457,6 +556,7 @@ The cover points are SystemVerilog cover properties in
 ``dv/coverage/wk_cover_points.sv``, bound into the units so that the RTL stays
 free of them. Verilator counts each property in the data file, and the report
 reads the count from there.
+
 
 .. list-table::
    :header-rows: 1
@@ -493,14 +593,12 @@ reads the count from there.
 Figures
 ~~~~~~~
 
-These figures were measured with the builds and runner of ``make coverage``
-on commit 6ca6c15, before the RTL changes that followed it in the CORDIC,
-the detection floor, the event log, the sweep and telemetry. They were not
-measured again on the final RTL of commit 97a955d. To let every kind of test run early,
-the runner was given the test list in three batches of names (``--only``),
-and the report merges all three. It counts 174 of the 175 tests, every one
-that passed. ``tb_spectrum.13`` failed as a known issue and is left out. The
-tests of ``events.txt`` and ``loop_more.txt`` were not yet in the list.
+These figures were measured on commit 378c08d. ``make test JOBS=4`` built
+every model from an empty build folder, with the shared compiler cache, and
+ran the 213 tests of the list in 925 s on the shared machine, with other jobs
+running beside it. ``make coverage`` then merged and reported them in 7 s.
+212 tests passed and ``tb_spectrum.13`` failed as a known issue, so its data
+is left out.
 
 .. list-table::
    :header-rows: 1
@@ -509,10 +607,10 @@ tests of ``events.txt`` and ``loop_more.txt`` were not yet in the list.
      - Line points hit
      - Branch points hit
    * - alloc
-     - 47/48 (97.9%)
+     - 47/47 (100.0%)
      - 71/72 (98.6%)
    * - cap
-     - 25/27 (92.6%)
+     - 27/27 (100.0%)
      - 54/54 (100.0%)
    * - damp
      - 22/22 (100.0%)
@@ -527,41 +625,45 @@ tests of ``events.txt`` and ``loop_more.txt`` were not yet in the list.
      - 33/33 (100.0%)
      - 37/38 (97.4%)
    * - goertzel
-     - 100/100 (100.0%)
-     - 142/142 (100.0%)
+     - 102/102 (100.0%)
+     - 144/144 (100.0%)
    * - regs
-     - 402/409 (98.3%)
-     - 323/328 (98.5%)
+     - 408/409 (99.8%)
+     - 326/327 (99.7%)
    * - resdet
-     - 40/41 (97.6%)
-     - 78/80 (97.5%)
+     - 43/43 (100.0%)
+     - 82/82 (100.0%)
    * - sense
      - 32/32 (100.0%)
-     - 34/36 (94.4%)
+     - 34/35 (97.1%)
    * - telem
-     - 31/33 (93.9%)
-     - 66/68 (97.1%)
+     - 31/31 (100.0%)
+     - 62/62 (100.0%)
    * - top
      - 4/4 (100.0%)
      - 8/8 (100.0%)
    * - Total
-     - 788/801 (98.4%)
-     - 897/910 (98.6%)
+     - 801/802 (99.9%)
+     - 902/906 (99.6%)
 
-Line points 788 of 801 (98.4%) and branch points 897 of 910 (98.6%) were hit,
-which meets the 90% of the requirement in every unit. 51 of the 52 cover
-points were hit. ``droop_during_vr_command`` was never hit, because no test
-throttled a domain while its voltage command was offered, so ``make coverage``
-failed on it. ``droop_vr_offered`` was added later to reach it. Run alone, seed 1, on
-the default coverage model of ``make coverage``
-(``build/coverage/sim_default/wk_sim``), it hits the point at 192 edges, where
-``droop_during_ramp`` hits it at none. The whole list has not been measured
-again since. The points missed are listed in
-``coverage/uncovered.txt``. Eleven of them are unreachable: five default
-arms of fully decoded selects and state machines, the good-sample count at
-its ceiling (the site leaves fault first), the copy of an odd bin count (no
-build has one), and the four points of a constant function that runs only at
-elaboration. They are left in the figures rather than excluded.
+Every unit meets the 90% of the requirement, and all 52 cover points were
+hit, so ``make coverage`` passes. These five points were missed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - What it needs
+   * - ``wk_alloc`` line 408, taken arm
+     - A lane grant at its saturation bit
+   * - ``wk_dvfs_seq`` line 240, untaken arm
+     - A sequencer timeout counter held at its ceiling
+   * - ``wk_regs_log`` line 132, untaken arm
+     - An access in the snapshot window past the last slot word
+   * - ``wk_regs_log`` line 337
+     - A write to the ``LOG_NO_SNAPSHOT`` count
+   * - ``wk_sense_site`` line 173, taken arm
+     - The stuck-sample count held at its ceiling
 
 Deliberate test bugs
 --------------------
