@@ -36,26 +36,26 @@ define formal_seeds
 endef
 
 # Proof wrappers driven at random, and the allocator testbench with the pass invariants bound in
-formal-sva: $(FORMAL_SIM)/tb_droop_bound/tb_droop_bound $(FORMAL_SIM)/tb_damp_bucket/tb_damp_bucket \
+formal-sva: $(FORMAL_SIM)/tb_droop_bound/tb_droop_bound $(FORMAL_SIM)/tb_damp_depth/tb_damp_depth \
             $(FORMAL_SIM)/tb_dvfs_seq/tb_dvfs_seq $(FORMAL_SIM)/tb_alloc_4/tb_alloc
 	$(call formal_seeds,tb_droop_bound,$(FORMAL_SIM)/tb_droop_bound/tb_droop_bound,)
-	$(call formal_seeds,tb_damp_bucket,$(FORMAL_SIM)/tb_damp_bucket/tb_damp_bucket,)
+	$(call formal_seeds,tb_damp_depth,$(FORMAL_SIM)/tb_damp_depth/tb_damp_depth,)
 	$(call formal_seeds,tb_dvfs_seq,$(FORMAL_SIM)/tb_dvfs_seq/tb_dvfs_seq,)
 	$(call formal_seeds,tb_alloc_4,$(FORMAL_SIM)/tb_alloc_4/tb_alloc,--seed $$seed)
 
-# Build a wrapper testbench: unit folder, testbench name, extra options
+# Build a wrapper testbench: unit folder, testbench name, extra options, checker file
 define formal_wrapper_tb
 $(FORMAL_SIM)/tb_$2/tb_$2: $(RTL_SOURCES) $(wildcard dv/formal/$1/*.sv)
 	@mkdir -p $$(@D)
 	@rm -f $$@
 	@echo "formal-sva: build tb_$2"
 	@$$(SIM_VERILATE) --binary --timing --assert -Wno-fatal -j $$(BUILD_JOBS) $3 --top-module tb_$2 \
-	  $$(WAIVERS) -F rtl/wk_pcu.f dv/formal/$1/fv_$2.sv dv/formal/$1/tb_$2.sv \
+	  $$(WAIVERS) -F rtl/wk_pcu.f dv/formal/$1/$(or $4,fv_$2.sv) dv/formal/$1/tb_$2.sv \
 	  -Mdir $$(@D) -o tb_$2 > $$(@D)/build.log 2>&1 \
 	  || { tail -30 $$(@D)/build.log; echo "formal-sva: tb_$2 build FAILED (log in $$(@D)/build.log)"; exit 1; }
 endef
 $(eval $(call formal_wrapper_tb,droop,droop_bound))
-$(eval $(call formal_wrapper_tb,damp,damp_bucket))
+$(eval $(call formal_wrapper_tb,damp,damp_depth,,fv_damp_depth.sv))
 $(eval $(call formal_wrapper_tb,dvfs,dvfs_seq,-DPLANT_CHECK))
 
 $(FORMAL_SIM)/tb_alloc_4/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*) $(wildcard dv/formal/alloc/*.sv)
