@@ -1,68 +1,88 @@
-# Proofs, every job under dv/formal; a job with tasks must pass every task, and
-# a job still running after FORMAL_TIMEOUT seconds fails. The properties that
-# live only in the proof wrappers and bind files then run in simulation.
+# Proofs, every job under dv/formal, then the properties that live only in the
+# proof wrappers and bind files in simulation. FORMAL_CORES caps the solvers and
+# builds that run at once, shared through make's job slots, which sby takes too.
 FORMAL_JOBS := $(wildcard dv/formal/*/*.sby)
-FORMAL_TIMEOUT ?= 1800
+FORMAL_CORES ?= 3
+FORMAL_TIMEOUT ?= 1200
 FORMAL_SEEDS ?= 1 2 3
-FORMAL_SIM := $(BUILD)/formal/sim
+FORMAL_OUT := $(BUILD)/formal
+FORMAL_SIM := $(FORMAL_OUT)/sim
 
-.PHONY: formal formal-proofs formal-sva
-formal: formal-proofs formal-sva
+# One target per task, or per job where the job has no tasks
+formal_tasks = $(shell awk '/^\[/ { tasks = ($$0 == "[tasks]"); next } tasks && NF && !/^#/ { print $$1 }' $1)
+formal_name = $(patsubst dv/formal/%.sby,%,$1)
 
-# Keep the simulator builds off the solvers' cores, even under make -j
-.NOTPARALLEL: formal
-
-formal-proofs:
-	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found under dv/formal"; exit 1; }
-	@mkdir -p $(BUILD)/formal
-	@fail=0; for job in $(FORMAL_JOBS); do \
-	  unit=$$(basename $$(dirname $$job)); name=$$(basename $$job .sby); \
-	  out=$(BUILD)/formal/$$unit/$$name; mkdir -p $$(dirname $$out); \
-	  echo "formal: $$unit/$$name"; \
-	  start=$$(date +%s); \
-	  if timeout $(FORMAL_TIMEOUT) $(SBY) -f --prefix $$out $$job > $$out.log 2>&1 && grep -q "DONE (PASS" $$out.log \
-	     && ! grep -Eq "DONE \((FAIL|ERROR|UNKNOWN|TIMEOUT)" $$out.log; then \
-	    echo "formal: $$unit/$$name PASS ($$(grep -c 'DONE (PASS' $$out.log) tasks, $$(( $$(date +%s) - start )) s)"; \
-	  else echo "formal: $$unit/$$name FAIL (log in $$out.log)"; fail=1; fi; \
-	done; exit $$fail
-
-# Run a testbench binary once per seed: name, binary, extra options
-define formal_seeds
-	@fail=0; for seed in $(FORMAL_SEEDS); do \
-	  log=$(FORMAL_SIM)/$1.$$seed.log; \
-	  if $2 $3 +verilator+seed+$$seed > $$log 2>&1; then echo "formal-sva: $1 seed $$seed PASS"; \
-	  else echo "formal-sva: $1 seed $$seed FAIL (log in $$log)"; fail=1; fi; \
-	done; exit $$fail
+define formal_proof
+FORMAL_PROOFS += formal-proof/$(call formal_name,$1)$(if $2,/$2)
+formal-proof/$(call formal_name,$1)$(if $2,/$2): $1
+	+@dv/formal/prove $1 $(FORMAL_OUT)/$(call formal_name,$1) $$(FORMAL_TIMEOUT) $2
 endef
 
-# Proof wrappers driven at random, and the allocator testbench with the pass invariants bound in
-formal-sva: $(FORMAL_SIM)/tb_droop_bound/tb_droop_bound $(FORMAL_SIM)/tb_damp_depth/tb_damp_depth \
-            $(FORMAL_SIM)/tb_dvfs_seq/tb_dvfs_seq $(FORMAL_SIM)/tb_alloc_4/tb_alloc
-	$(call formal_seeds,tb_droop_bound,$(FORMAL_SIM)/tb_droop_bound/tb_droop_bound,)
-	$(call formal_seeds,tb_damp_depth,$(FORMAL_SIM)/tb_damp_depth/tb_damp_depth,)
-	$(call formal_seeds,tb_dvfs_seq,$(FORMAL_SIM)/tb_dvfs_seq/tb_dvfs_seq,)
-	$(call formal_seeds,tb_alloc_4,$(FORMAL_SIM)/tb_alloc_4/tb_alloc,--seed $$seed)
+FORMAL_PROOFS :=
+$(foreach job,$(FORMAL_JOBS),$(foreach task,$(or $(call formal_tasks,$(job)),-),\
+  $(eval $(call formal_proof,$(job),$(filter-out -,$(task))))))
 
-# Build a wrapper testbench: unit folder, testbench name, extra options, checker file
-define formal_wrapper_tb
-$(FORMAL_SIM)/tb_$2/tb_$2: $(RTL_SOURCES) $(wildcard dv/formal/$1/*.sv)
+# Start the two long inductions and the long cover first, so that the short
+# proofs and the testbench builds fill the spare slot
+FORMAL_FIRST := formal-proof/alloc/wk_alloc/prove formal-proof/droop/droop_bound formal-proof/alloc/wk_alloc/cover
+FORMAL_ORDER := $(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
+
+FORMAL_TBS := tb_alloc_4 tb_droop_bound tb_dvfs_seq tb_damp_depth
+FORMAL_RUNS := $(foreach tb,$(FORMAL_TBS),$(FORMAL_SEEDS:%=formal-sva/$(tb)/%))
+
+.PHONY: formal formal-proofs formal-sva formal-all $(FORMAL_PROOFS) $(FORMAL_RUNS)
+
+# Run everything in one make with its own slots, and go on past a failure so
+# that every job reports
+formal:
+	@test -n "$(FORMAL_JOBS)" || { echo "formal: no jobs found under dv/formal"; exit 1; }
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j$(FORMAL_CORES) BUILD_JOBS=1 formal-all; status=$$?; \
+	if [ $$status = 0 ]; then echo "formal: PASS in $$(( $$(date +%s) - start )) s"; \
+	else echo "formal: FAILED in $$(( $$(date +%s) - start )) s"; fi; exit $$status
+
+formal-all: $(FORMAL_ORDER) $(FORMAL_RUNS)
+formal-proofs: $(FORMAL_ORDER)
+formal-sva: $(FORMAL_RUNS)
+
+# Run a testbench once per seed: testbench, binary, extra options
+define formal_run
+$(FORMAL_SEEDS:%=formal-sva/$1/%): formal-sva/$1/%: $2
+	@log=$(FORMAL_SIM)/$1.$$*.log; \
+	if $2 $3 +verilator+seed+$$* > $$$$log 2>&1; then echo "formal-sva: $1 seed $$* PASS"; \
+	else echo "formal-sva: $1 seed $$* FAIL (log in $$$$log)"; exit 1; fi
+endef
+
+$(eval $(call formal_run,tb_alloc_4,$(FORMAL_SIM)/tb_alloc_4/tb_alloc,--seed $$*))
+$(eval $(call formal_run,tb_droop_bound,$(FORMAL_SIM)/tb_droop_bound/tb_droop_bound,))
+$(eval $(call formal_run,tb_dvfs_seq,$(FORMAL_SIM)/tb_dvfs_seq/tb_dvfs_seq,))
+$(eval $(call formal_run,tb_damp_depth,$(FORMAL_SIM)/tb_damp_depth/tb_damp_depth,))
+
+# Build a testbench of the proof files: testbench, sources, extra options
+define formal_tb
+$(FORMAL_SIM)/$1/$1: $(RTL_SOURCES) $2
 	@mkdir -p $$(@D)
 	@rm -f $$@
-	@echo "formal-sva: build tb_$2"
-	@$$(SIM_VERILATE) --binary --timing --assert -Wno-fatal -j $$(BUILD_JOBS) $3 --top-module tb_$2 \
-	  $$(WAIVERS) -F rtl/wk_pcu.f dv/formal/$1/$(or $4,fv_$2.sv) dv/formal/$1/tb_$2.sv \
-	  -Mdir $$(@D) -o tb_$2 > $$(@D)/build.log 2>&1 \
-	  || { tail -30 $$(@D)/build.log; echo "formal-sva: tb_$2 build FAILED (log in $$(@D)/build.log)"; exit 1; }
+	@echo "formal-sva: build $1"
+	@start=$$$$(date +%s); \
+	$$(SIM_VERILATE) --binary --timing --assert -Wno-fatal -j $$(BUILD_JOBS) $3 --top-module $1 \
+	  $$(WAIVERS) -F rtl/wk_pcu.f $2 -Mdir $$(@D) -o $1 > $$(@D)/build.log 2>&1 \
+	  || { tail -30 $$(@D)/build.log; echo "formal-sva: $1 build FAILED (log in $$(@D)/build.log)"; exit 1; }; \
+	echo "formal-sva: $1 built in $$$$(( $$$$(date +%s) - start )) s"
 endef
-$(eval $(call formal_wrapper_tb,droop,droop_bound))
-$(eval $(call formal_wrapper_tb,damp,damp_depth,,fv_damp_depth.sv))
-$(eval $(call formal_wrapper_tb,dvfs,dvfs_seq,-DPLANT_CHECK))
+$(eval $(call formal_tb,tb_droop_bound,dv/formal/droop/fv_droop_bound.sv dv/formal/droop/tb_droop_bound.sv))
+$(eval $(call formal_tb,tb_damp_depth,dv/formal/damp/fv_damp_depth.sv dv/formal/damp/tb_damp_depth.sv))
+$(eval $(call formal_tb,tb_dvfs_seq,dv/formal/dvfs/fv_dvfs_seq.sv dv/formal/dvfs/tb_dvfs_seq.sv,-DPLANT_CHECK))
 
+# The allocator testbench with the pass invariants bound in, in its own folder
+# so that it never races the copy that make test builds
 $(FORMAL_SIM)/tb_alloc_4/tb_alloc: $(RTL_SOURCES) $(HARNESS_DEPS) $(wildcard dv/tb/alloc/*) $(wildcard dv/formal/alloc/*.sv)
 	@mkdir -p $(@D)
 	@rm -f $@
 	@echo "formal-sva: build tb_alloc_4 with the pass invariants"
-	@$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_alloc -GNUM_CORES=4 $(WAIVERS) -F rtl/wk_pcu.f \
+	@start=$$(date +%s); \
+	$(SIM_VERILATE) $(SIM_FLAGS) --top-module wk_alloc -GNUM_CORES=4 $(WAIVERS) -F rtl/wk_pcu.f \
 	  dv/formal/alloc/fv_alloc_invariants.sv -CFLAGS "$(CXX_FLAGS) -DWK_NUM_CORES=4" \
 	  -Mdir $(@D) -o tb_alloc $(addprefix $(ROOT)/,$(TB_SOURCES_alloc)) > $(@D)/build.log 2>&1 \
-	  || { tail -30 $(@D)/build.log; echo "formal-sva: tb_alloc_4 build FAILED (log in $(@D)/build.log)"; exit 1; }
+	  || { tail -30 $(@D)/build.log; echo "formal-sva: tb_alloc_4 build FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "formal-sva: tb_alloc_4 built in $$(( $$(date +%s) - start )) s"
