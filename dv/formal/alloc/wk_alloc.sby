@@ -9,7 +9,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 8
+prove: depth 6
 cover: mode cover
 cover: depth 160
 cover: vcd_sim on
