@@ -33,6 +33,7 @@ void CapRef::reset() {
   output_.fill(kBudgetMax);
   integral_.fill(0);
   stepped_.fill(0);
+  restart_.fill(false);
   step_edge_ = 0;
   rewrite_due_ = false;
   steps_ = 0;
@@ -47,11 +48,11 @@ CapBudget CapRef::budget(uint32_t ceiling, bool trip) const {
   }
   out.budget = ceiling;
   for (int j = 0; j < kLimiters; ++j) {
-    if (active_.enable[j]) out.budget = std::min(out.budget, output_[j]);
+    if (active_.enable[j] && !restart_[j]) out.budget = std::min(out.budget, output_[j]);
   }
   if (out.budget == ceiling) return out;
   for (int j = 0; j < kLimiters; ++j) {
-    if (active_.enable[j] && output_[j] == out.budget) {
+    if (active_.enable[j] && !restart_[j] && output_[j] == out.budget) {
       out.binding = static_cast<uint8_t>(kBindShort + j);
       break;
     }
@@ -60,6 +61,14 @@ CapBudget CapRef::budget(uint32_t ceiling, bool trip) const {
 }
 
 void CapRef::edge(uint64_t cycle, const std::array<uint32_t, kLimiters>& averages, uint32_t ceiling, bool trip) {
+  // Restart a limiter enabled at the strobe edge before this one from the ceiling in force after that apply
+  for (int j = 0; j < kLimiters; ++j) {
+    if (!restart_[j]) continue;
+    restart_[j] = false;
+    output_[j] = ceiling;
+    integral_[j] = static_cast<uint64_t>(ceiling) << kFraction;
+  }
+
   // Rewrite the integrators one edge after the step
   if (rewrite_due_ && cycle == step_edge_ + 1) {
     rewrite_due_ = false;
@@ -101,7 +110,11 @@ void CapRef::edge(uint64_t cycle, const std::array<uint32_t, kLimiters>& average
   }
 }
 
-void CapRef::apply() { active_ = shadow_; }
+// Mark every ENABLE that the apply turns on
+void CapRef::apply() {
+  for (int j = 0; j < kLimiters; ++j) restart_[j] = !active_.enable[j] && shadow_.enable[j];
+  active_ = shadow_;
+}
 
 bool CapRef::read(uint16_t offset, uint32_t ceiling, bool trip, uint32_t* value) const {
   if (offset < 0x30) {

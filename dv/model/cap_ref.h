@@ -32,8 +32,8 @@ class CapRef {
   // Budget of a cycle from the registered values of that cycle
   CapBudget budget(uint32_t ceiling, bool trip) const;
 
-  // One rising edge: the limiter step at s + 73 takes the averages, and the
-  // integrators at s + 74 take the budget of the cycle before that edge
+  // One rising edge: a limiter enabled at the strobe edge before restarts from the ceiling, the limiter step
+  // at s + 73 takes the averages, and the integrators at s + 74 take the budget of the cycle before that edge
   void edge(uint64_t cycle, const std::array<uint32_t, kLimiters>& averages, uint32_t ceiling, bool trip);
   void apply();
 
@@ -61,6 +61,7 @@ class CapRef {
   std::array<uint32_t, kLimiters> output_{};
   std::array<uint64_t, kLimiters> integral_{};
   std::array<int64_t, kLimiters> stepped_{};
+  std::array<bool, kLimiters> restart_{};  // enabled at the last apply, left out of the budget until edge s + 1
   uint64_t step_edge_ = 0;
   bool rewrite_due_ = false;
   uint64_t steps_ = 0;
