@@ -72,8 +72,8 @@ struct Reading {
 
 // Reads every limiter step at s + 100, after the rewrite at s + 74, and compares each output, integrator,
 // budget and binding input with the capping model, which holds them until the next step. The same step is
-// also worked out from the specification, with integrators kept exactly from reset, so that the capping
-// model itself is checked too.
+// also worked out from the specification, with integrators kept exactly from reset and restarted from the
+// ceiling after an enable, so that the capping model itself is checked too.
 class StepReader {
  public:
   explicit StepReader(Context& ctx) : ctx_(ctx) { exact_.fill(0); }
@@ -90,11 +90,16 @@ class StepReader {
     if (since() >= static_cast<int64_t>(kStepEdge) && period() == read_period_) ctx_.wait_strobe();
     if (since() < static_cast<int64_t>(kReadEdge)) ctx_.step(static_cast<uint64_t>(kReadEdge - since()));
     read_period_ = period();
-    if (commit_strobes_ >= 0 && static_cast<int64_t>(ctx_.mirror.strobes) > commit_strobes_) apply();
+    std::array<bool, kLimiters> enabled{};
+    if (commit_strobes_ >= 0 && static_cast<int64_t>(ctx_.mirror.strobes) > commit_strobes_) enabled = apply();
     const bool trip = ctx_.model.telem().trip();
 
     Reading r;
     r.ceiling = ctx_.mirror.budget_active;
+
+    // Restart a limiter that the apply enabled from the ceiling after that apply
+    for (int j = 0; j < kLimiters; ++j)
+      if (enabled[j]) exact_[j] = int64_t(r.ceiling) << kFraction;
     r.average = {ctx_.read(kPowerShort), ctx_.read(kPowerLong), ctx_.read(kCurrentAvg)};
     for (int j = 0; j < kLimiters; ++j) {
       r.output[j] = ctx_.read(cap_output_addr(j)) & kBudgetField;
@@ -176,12 +181,23 @@ class StepReader {
 
   int64_t stepped(int j) const { return last_stepped_[j]; }
 
- private:
-  void apply() {
+  // Integrators of the limiters enabled at the bring-up's apply
+  void restart_enabled(uint32_t ceiling) {
     for (int j = 0; j < kLimiters; ++j)
-      if (pending_[j]) active[j] = *pending_[j];
+      if (active[j].enable) exact_[j] = int64_t(ceiling) << kFraction;
+  }
+
+ private:
+  std::array<bool, kLimiters> apply() {
+    std::array<bool, kLimiters> enabled{};
+    for (int j = 0; j < kLimiters; ++j) {
+      if (!pending_[j]) continue;
+      enabled[j] = !active[j].enable && pending_[j]->enable;
+      active[j] = *pending_[j];
+    }
     pending_.fill(std::nullopt);
     commit_strobes_ = -1;
+    return enabled;
   }
 
   Context& ctx_;
@@ -201,9 +217,11 @@ void expect_held(Context& ctx, const Reading& r, int except, const char* phase) 
   }
 }
 
+// Called after the apply of the bring-up, whose enabled limiters restart from the ceiling
 StepReader& start_reader(Context& ctx, StepReader& reader, uint32_t emergency) {
   for (int j = 0; j < kLimiters; ++j) reader.active[j] = read_limiter(ctx, j);
   reader.emergency = emergency;
+  reader.restart_enabled(ctx.mirror.budget_active);
   return reader;
 }
 
