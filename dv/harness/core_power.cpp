@@ -128,7 +128,7 @@ PowerSetup power_setup_from(Context& ctx) {
   return p;
 }
 
-void power_bring_up(Context& ctx, const PowerSetup& setup) {
+void power_bring_up(Context& ctx, const PowerSetup& setup, bool wait_apply) {
   Bringup b;
   b.table = setup.table;
   b.budget = setup.ceiling;
@@ -159,7 +159,7 @@ void power_bring_up(Context& ctx, const PowerSetup& setup) {
   ctx.write_ok(kCapEmergency, setup.emergency);
   program_alloc(ctx, setup.ceiling, 0, {}, {});
   set_dvfs_enable(ctx, true);
-  ctx.wait_strobe();
+  if (wait_apply) ctx.wait_strobe();
 }
 
 const char* binding_name(int binding) {

@@ -123,8 +123,9 @@ struct PowerSetup {
 };
 
 PowerSetup power_setup_from(Context& ctx);
-// Table, weights, windows, limits and gains, then enable; returns after the apply
-void power_bring_up(Context& ctx, const PowerSetup& setup);
+// Table, weights, windows, limits and gains, then enable; returns after the apply, or with wait_apply clear
+// as soon as the settings are written and committed
+void power_bring_up(Context& ctx, const PowerSetup& setup, bool wait_apply = true);
 
 // One reading of the averages, the budget and the grants
 struct PowerSample {

@@ -1,4 +1,4 @@
-// Limiter anti-windup and saturation
+// Limiter anti-windup, saturation and enable
 #include <algorithm>
 #include <array>
 #include <optional>
@@ -418,5 +418,275 @@ WK_SCENARIO(cap_windup_saturate,
                 "lowered ceiling: the short step %lld is not above the new ceiling, so no clamp was reached",
                 static_cast<long long>(reader.stepped(0) >> kFraction));
   }
+  report(ctx, reader);
+}
+
+namespace {
+
+// Place a read whose first access cycle is DUT cycle `when`; it completes one cycle later
+uint32_t read_in(Context& ctx, int64_t when, uint16_t addr) {
+  while (ctx.dut_cycle() < when - 2) ctx.step();
+  if (ctx.dut_cycle() != when - 2 || ctx.apb.busy())
+    ctx.fail("cannot place a read at DUT cycle %lld", static_cast<long long>(when));
+  ApbResult out;
+  bool done = false;
+  ApbOp op;
+  op.addr = addr;
+  op.done = [&](const ApbResult& result) {
+    out = result;
+    done = true;
+  };
+  ctx.apb.push(op);
+  while (!done) ctx.step();
+  if (out.dut_cycle != when + 1)
+    ctx.fail("read meant for DUT cycle %lld completed in %lld", static_cast<long long>(when),
+             static_cast<long long>(out.dut_cycle));
+  return out.rdata;
+}
+
+// DUT cycle of the next strobe with room to place a read in the cycle after it
+int64_t next_strobe(Context& ctx) {
+  int64_t strobe = (ctx.dut_cycle() + 1) / 4000 * 4000 + 3999;
+  if (strobe - ctx.dut_cycle() < 40) strobe += 4000;
+  return strobe;
+}
+
+// Budget and binding input from outputs, leaving out the limiters marked in `skip`
+CapBudget spec_budget(const std::array<uint32_t, kLimiters>& output, const std::array<bool, kLimiters>& enable,
+                      const std::array<bool, kLimiters>& skip, uint32_t ceiling) {
+  CapBudget out;
+  out.budget = ceiling;
+  for (int j = 0; j < kLimiters; ++j)
+    if (enable[j] && !skip[j]) out.budget = std::min(out.budget, output[j]);
+  for (int j = 0; j < kLimiters && out.budget != ceiling; ++j)
+    if (enable[j] && !skip[j] && output[j] == out.budget) {
+      out.binding = static_cast<uint8_t>(kBindShort + j);
+      break;
+    }
+  return out;
+}
+
+// One apply that turns ENABLE on for the limiters in `rising`
+struct EnableCase {
+  const char* phase = "";
+  std::array<bool, kLimiters> rising{};
+  std::array<bool, kLimiters> enable{};     // after the apply
+  std::array<uint32_t, kLimiters> before{}; // outputs formed before the apply
+  uint32_t ceiling = 0;                     // after the apply
+  int shown = 0;                            // limiter whose old output is read in the cycle after the strobe
+};
+
+// Checks the cycle between the apply at strobe edge S and edge S + 1, then the restart at S + 1, and returns
+// the budget that the pass started in that cycle must use. The pass's own budget is read later, once its
+// results are out.
+CapBudget check_enable(Context& ctx, int64_t strobe, const EnableCase& c) {
+  const CapBudget expected = spec_budget(c.before, c.enable, c.rising, c.ceiling);
+  const CapBudget included = spec_budget(c.before, c.enable, {}, c.ceiling);
+  ctx.info("%s: apply at cycle %lld, expected budget %u (%s) with the new limiters left out, %u (%s) with their "
+           "old outputs",
+           c.phase, static_cast<long long>(strobe), expected.budget, binding_name(expected.binding), included.budget,
+           binding_name(included.binding));
+
+  // Clear the limit status so that an event at the apply shows
+  while (ctx.dut_cycle() < strobe - 30) ctx.step();
+  ctx.write_ok(WK_PCU_IRQ_STATUS, WK_PCU_IRQ_LIMIT);
+
+  // Old output in the cycle between the two edges
+  const uint32_t old_output = read_in(ctx, strobe + 1, cap_output_addr(c.shown)) & kBudgetField;
+  ctx.check(old_output == c.before[c.shown], "%s: limiter %d output %u in the cycle after the apply, expected the "
+            "old %u", c.phase, c.shown, old_output, c.before[c.shown]);
+
+  // Restarted output and integrator
+  for (int j = 0; j < kLimiters; ++j) {
+    if (!c.rising[j]) continue;
+    const uint32_t output = ctx.read(cap_output_addr(j)) & kBudgetField;
+    const uint32_t integral = ctx.read(cap_integral_addr(j)) & kBudgetField;
+    ctx.check(output == c.ceiling && integral == c.ceiling, "%s: limiter %d restarted at output %u integrator %u, "
+              "expected the ceiling %u", c.phase, j, output, integral, c.ceiling);
+    ctx.check(ctx.model.cap().output(j) == c.ceiling, "%s: the capping model restarted limiter %d at %u, expected "
+              "%u", c.phase, j, ctx.model.cap().output(j), c.ceiling);
+  }
+
+  // Budget and binding input unchanged by the restart, and no limit event
+  const uint32_t status = ctx.read(kCapStatus);
+  const uint32_t budget = status & kBudgetField;
+  const int binding = static_cast<int>((status >> 24) & 7);
+  ctx.check(budget == expected.budget && binding == expected.binding, "%s: budget %u (%s) after the restart, "
+            "expected %u (%s)", c.phase, budget, binding_name(binding), expected.budget,
+            binding_name(expected.binding));
+  const uint32_t irq = ctx.read(WK_PCU_IRQ_STATUS);
+  ctx.check((irq & WK_PCU_IRQ_LIMIT) == 0, "%s: a limit event followed the enable", c.phase);
+  ctx.check(ctx.dut_cycle() < strobe + static_cast<int64_t>(kStepEdge) - 1, "%s: the restart checks ran past the step", c.phase);
+  return expected;
+}
+
+// Budget of the pass that started in the cycle after `strobe`
+void check_pass_budget(Context& ctx, int64_t strobe, const CapBudget& expected, const char* phase) {
+  while (ctx.dut_cycle() < strobe + 1100) ctx.step();
+  const uint32_t pass = ctx.read(WK_PCU_BUDGET) & kBudgetField;
+  ctx.check(pass == expected.budget, "%s: the pass after the apply used budget %u, expected %u", phase, pass,
+            expected.budget);
+}
+
+}  // namespace
+
+WK_SCENARIO(cap_enable,
+            "limiters enabled at boot under no load, together with a ceiling change and while another limiter "
+            "binds, each restarting from the ceiling at the edge after the apply",
+            800000) {
+  CorePower cores;
+  cores.set_load(0.0);
+  cores.attach(ctx);
+
+  // Every limit under a quarter of the ceiling, so that a start from 0 would set the budget
+  PowerSetup setup;
+  setup.pl_short_w = 50.0;
+  setup.pl_long_w = 50.0;
+  setup.cur_limit_a = 100.0;
+  const uint32_t ceiling = setup.ceiling;
+  ctx.check(4 * watts_to_units(setup.pl_short_w) < ceiling && 4 * watts_to_units(setup.pl_long_w) < ceiling &&
+                4 * amps_to_units(setup.cur_limit_a) < ceiling,
+            "a limit is not below a quarter of the ceiling %u", ceiling);
+  power_bring_up(ctx, setup, false);
+
+  // Boot apply: every limiter rises from the reset output
+  {
+    EnableCase c;
+    c.phase = "boot";
+    c.rising = {true, true, true};
+    c.enable = {true, true, true};
+    c.before.fill(kOutputMax);
+    c.ceiling = ceiling;
+    const int64_t strobe = next_strobe(ctx);
+    const CapBudget expected = check_enable(ctx, strobe, c);
+    check_pass_budget(ctx, strobe, expected, c.phase);
+  }
+  StepReader reader(ctx);
+  start_reader(ctx, reader, setup.emergency);
+
+  // No load: every step is at or above the ceiling, which stays binding
+  for (int step = 0; step < 3; ++step) {
+    const Reading r = reader.next("no load");
+    ctx.check(r.budget == ceiling && r.binding == kBindCeiling, "no load step %d: budget %u (%s), expected the "
+              "ceiling %u", step, r.budget, binding_name(r.binding), ceiling);
+    expect_held(ctx, r, -1, "no load");
+    if (step == 0) {
+      uint32_t from_zero = ceiling;
+      for (int j = 0; j < kLimiters; ++j)
+        from_zero = std::min(from_zero, spec_step(reader.active[j], r.average[j], 0).output);
+      ctx.info("no load: a start from an integrator of 0 would give the budget %u", from_zero);
+      ctx.check(from_zero < ceiling, "no load: a start from 0 gives the ceiling too, so the step does not tell the "
+                "rules apart");
+    }
+  }
+
+  // Full load with the short limiter off at limit 0, so that its output falls under the next ceiling, and the
+  // long limit out of reach
+  cores.set_load(1.0);
+  Limiter short_limit = reader.active[0];
+  short_limit.enable = false;
+  short_limit.limit = 0;
+  reader.set(ctx, 0, short_limit);
+  Limiter long_limit = reader.active[1];
+  long_limit.limit = watts_to_units(400.0);
+  reader.set(ctx, 1, long_limit);
+  Limiter current = reader.active[2];
+  current.enable = false;
+  reader.set(ctx, 2, current);
+  reader.commit(ctx);
+  const uint32_t lower = ceiling * 2 / 3;
+  Reading last;
+  int waited = 0;
+  do {
+    last = reader.next("short off");
+    expect_held(ctx, last, -1, "short off");
+  } while (!(reader.active[0].limit == 0 && last.output[0] < lower) && ++waited < 40);
+  ctx.check(last.output[0] < lower, "short off: the short output %u never fell under %u", last.output[0], lower);
+
+  // Enable with a ceiling change: the restart takes the new ceiling
+  {
+    short_limit.enable = true;
+    short_limit.limit = watts_to_units(50.0);
+    reader.set(ctx, 0, short_limit);
+    reader.set_ceiling(ctx, lower);
+    reader.commit(ctx);
+    EnableCase c;
+    c.phase = "enable and ceiling";
+    c.rising = {true, false, false};
+    c.enable = {true, true, false};
+    c.before = last.output;
+    c.ceiling = lower;
+    c.shown = 0;
+    const int64_t strobe = next_strobe(ctx);
+    const CapBudget expected = check_enable(ctx, strobe, c);
+    ctx.check(expected.budget != spec_budget(c.before, c.enable, {}, c.ceiling).budget,
+              "enable and ceiling: the old short output would give the same budget, so the case is not reached");
+    const Reading r = reader.next("enable and ceiling");
+    ctx.check(r.ceiling == lower, "enable and ceiling: ceiling %u after the apply, expected %u", r.ceiling, lower);
+    check_pass_budget(ctx, strobe, expected, c.phase);
+  }
+
+  // Short limiter binding at least 1,000 units under the ceiling
+  const uint32_t margin = 1000;
+  int binding_steps = 0;
+  for (int step = 0; step < 40 && binding_steps < 2; ++step) {
+    last = reader.next("short binding");
+    binding_steps = last.binding == kBindShort && last.budget + margin < lower ? binding_steps + 1 : 0;
+    expect_held(ctx, last, last.binding == kBindShort ? 0 : -1, "short binding");
+  }
+  ctx.check(binding_steps == 2, "the short limiter did not bind %u under the ceiling at two steps in a row", margin);
+
+  // Current limiter, still off, at limit 0 and the highest KP, so that its output falls to 0
+  current.limit = 0;
+  current.kp = 0xFFFF;
+  reader.set(ctx, 2, current);
+  reader.commit(ctx);
+  waited = 0;
+  do {
+    last = reader.next("current off");
+    expect_held(ctx, last, last.binding == kBindShort ? 0 : -1, "current off");
+  } while (!(reader.active[2].limit == 0 && last.binding == kBindShort && last.output[2] < last.budget) &&
+           ++waited < 10);
+  ctx.check(last.binding == kBindShort && last.output[2] < last.budget, "current off: output %u, budget %u (%s), "
+            "expected the current output under the short limiter's budget", last.output[2], last.budget,
+            binding_name(last.binding));
+
+  // Enable while the short limiter binds, with KP chosen so that the proportional term is half the gap between
+  // the budget and the ceiling: the short limiter stays binding, and the new limiter steps from the ceiling to
+  // an output between the budget and the ceiling, so that its integrator takes the budget at s + 74. A step
+  // from the budget would have bound instead.
+  {
+    current.enable = true;
+    const uint64_t amps = std::max<uint64_t>(last.average[2] / 256, 1);
+    current.kp = static_cast<uint32_t>(std::clamp<uint64_t>(uint64_t(lower - last.budget) / 2 * 256 / amps, 1, 0xFFFF));
+    reader.set(ctx, 2, current);
+    reader.commit(ctx);
+    EnableCase c;
+    c.phase = "enable under short";
+    c.rising = {false, false, true};
+    c.enable = {true, true, true};
+    c.before = last.output;
+    c.ceiling = lower;
+    c.shown = 2;
+    const int64_t strobe = next_strobe(ctx);
+    const CapBudget expected = check_enable(ctx, strobe, c);
+    ctx.check(expected.binding == kBindShort, "enable under short: binding %s in the cycle after the apply, "
+              "expected short", binding_name(expected.binding));
+    const Reading r = reader.next("enable under short");
+    const SpecStep from_ceiling = spec_step(current, r.average[2], int64_t(lower) << kFraction);
+    ctx.check(r.output[2] == from_ceiling.output, "enable under short: current output %u, expected %u stepped "
+              "from the ceiling", r.output[2], from_ceiling.output);
+    ctx.check(r.binding == kBindShort && r.integral[2] == r.budget, "enable under short: binding %s, current "
+              "integrator %u, expected the short limiter binding and the integrator at the budget %u",
+              binding_name(r.binding), r.integral[2], r.budget);
+    const SpecStep from_budget = spec_step(current, r.average[2], int64_t(last.budget) << kFraction);
+    ctx.info("enable under short: current output %u stepped from the ceiling, %u from the budget %u", r.output[2],
+             from_budget.output, last.budget);
+    ctx.check(r.output[2] < lower && from_budget.output < r.output[0], "enable under short: the step from the "
+              "ceiling (%u) is not under it, or the step from the budget (%u) would not bind, so the case does not "
+              "tell the rules apart", r.output[2], from_budget.output);
+    check_pass_budget(ctx, strobe, expected, c.phase);
+  }
+  for (int step = 0; step < 2; ++step) reader.next("after");
   report(ctx, reader);
 }
