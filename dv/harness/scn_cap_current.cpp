@@ -9,7 +9,8 @@ WK_SCENARIO(cap_current, "the current limit binds while both power limits stay a
   PowerSetup setup;
   setup.pl_short_w = 400.0;
   setup.pl_long_w = 400.0;
-  setup.cur_limit_a = ctx.opt.get_double("cur_limit", 80.0);
+  // Limit low enough for the current average to pass it within about ten periods
+  setup.cur_limit_a = ctx.opt.get_double("cur_limit", 10.0);
   power_bring_up(ctx, setup);
 
   // Scale the current limiter's gains by the budget drawn per current unit at the top level
@@ -29,6 +30,8 @@ WK_SCENARIO(cap_current, "the current limit binds while both power limits stay a
   const int periods = static_cast<int>(ctx.opt.get_int("periods", 40));
   monitor.run(static_cast<uint64_t>(periods) * 4000, 8000);
   const PowerSample& last = monitor.samples.back();
+  ctx.info("current average %.2f A against the limit %.1f A", last.current_avg / 256.0 * kAmpsPerUnit,
+           setup.cur_limit_a);
   ctx.check(last.binding == kBindCurrent, "binding input %s at the end, expected current", binding_name(last.binding));
   for (int j = 0; j < 2; ++j) {
     const uint32_t output = ctx.read(cap_output_addr(j)) & kBudgetField;
