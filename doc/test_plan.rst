@@ -355,6 +355,17 @@ Telemetry and capping
        whose output and integrator clamp at 0, an output clamped at its
        maximum, and a ceiling lowered under a binding limiter whose
        integrator clamps at the new ceiling
+   * - ``cap_enable``
+     - Limiters enabled at boot under no load with every limit under a
+       quarter of the ceiling, so that the budget must stay at the ceiling,
+       then an enable applied with a lower ceiling, and an enable while the
+       short limiter binds. After each apply a read in the cycle before the
+       restart must return the old output, the output and integrator must
+       then read the ceiling, the budget and binding input must be those
+       without the new limiter, no limit event may follow, and the pass that
+       starts in that cycle must use that budget. The limiter enabled under
+       a binding one must step from the ceiling to an output between the
+       budget and the ceiling, and its integrator must take the budget
    * - ``cap_step_mixed``
      - A load step with a load, weight, minimum and requested level per
        domain. Every allocation pass is compared with the reference
@@ -364,13 +375,21 @@ Telemetry and capping
      - The short-window average after a load step, at several limits, steps
        and windows down to 1 ms
 
-The two anti-windup scenarios read every limiter step after its integrators
-are rewritten: the three outputs, the three integrators, the budget and the
-binding input. Each value is compared with the capping model and with the
-step worked out again in the scenario from the rules of the specification,
-with the integrators kept exactly from reset. ``CAP_INTEGRAL`` shows only the
-whole budget units of an integrator, so its 24 fraction bits are compared
+The two anti-windup scenarios and ``cap_enable`` read every limiter step after
+its integrators are rewritten: the three outputs, the three integrators, the
+budget and the binding input. Each value is compared with the capping model
+and with the step worked out again in the scenario from the rules of the
+specification, with the integrators kept exactly from reset and restarted from
+the ceiling when an apply enables their limiter. ``CAP_INTEGRAL`` shows only
+the whole budget units of an integrator, so its 24 fraction bits are compared
 only through the outputs of the following steps.
+
+In ``cap_current`` the current average passes its 10 A limit in about ten
+periods and the current limiter sets the budget from then on, but the average
+is still rising, far above the limit, when the run ends after 40 periods. The
+limiter starts from the ceiling, and the budget comes down more slowly than
+the 1 ms average climbs, so the test checks which input binds and does not
+judge settling.
 
 Cover points
 ------------
