@@ -1,4 +1,6 @@
 // Random limits, gains, enables and windows against the model
+#include <algorithm>
+
 #include "core_power.h"
 
 WK_SCENARIO(cap_random, "random limits, gains, enables, windows, ceilings and trips; every result equals the model",
@@ -27,14 +29,15 @@ WK_SCENARIO(cap_random, "random limits, gains, enables, windows, ceilings and tr
     }
 
     // New limiter settings, mostly near the drawn power, sometimes at the ends of their ranges. Every fifth
-    // period in turn favours one binding input, so that each of them is reached.
+    // period in turn favours one binding input, so that each of them is reached. A favoured limiter has limit 0,
+    // because one just enabled restarts from the ceiling and must bind at its first step.
     const int favoured = period % 5;
     for (int j = 0; j < kLimiters; ++j) {
       const int kind = coin(ctx.rng);
       uint32_t limit = kind == 0 ? any22(ctx.rng) : static_cast<uint32_t>(unit(ctx.rng) * (j == 2 ? 1500 : 30000));
       bool enable = coin(ctx.rng) != 0;
       if (favoured == j + 1) {
-        limit = j == 2 ? 100 : 2000;
+        limit = 0;
         enable = true;
       } else if (favoured != 0 && favoured != 4) {
         limit = kBudgetField;
@@ -51,9 +54,11 @@ WK_SCENARIO(cap_random, "random limits, gains, enables, windows, ceilings and tr
     commit_loop(ctx);
     ctx.plants.therm_trip = favoured == 4 || (favoured == 0 && coin(ctx.rng) == 0);
 
-    // Let the period close and the limiters step, then read every result
+    // Let the period close and the limiters step, then read every result, after the step at s + 73 when a
+    // limiter is favoured
     ctx.wait_strobe();
-    ctx.step(static_cast<uint64_t>(60 + coin(ctx.rng) * 10));
+    const int offset = 60 + coin(ctx.rng) * 10;
+    ctx.step(static_cast<uint64_t>(favoured >= 1 && favoured <= 3 ? std::max(offset, 80) : offset));
     for (int j = 0; j < kLimiters; ++j) {
       ctx.read(cap_output_addr(j));
       ctx.read(cap_integral_addr(j));
