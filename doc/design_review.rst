@@ -242,3 +242,19 @@ Cases found during design
      - The memory's enable is held off while reset is low. The specification
        states what a slot holds after a reset in mid-copy.
      - ``log_reset_copy``, and ``a_reset_idle`` in the snapshot unit.
+   * - D-5
+     - Software enables the short limiter at boot with its limit under a
+       quarter of the ceiling and no load. Its integrator is still 0 from
+       reset, so its first step binds at once with the proportional term
+       alone (a budget of 8,124 against a ceiling of 30,000), and the budget
+       then climbs back only at the integral rate. The same happens whenever
+       a limiter is enabled after a step that ran with the ceiling at its
+       reset value of 0.
+     - medium
+     - A limiter whose ``ENABLE`` is applied going from 0 to 1 at strobe edge
+       ``s`` restarts at edge ``s + 1`` with its output at the ceiling and its
+       integrator at the ceiling times 2**24, and takes no part in the budget
+       until then.
+     - ``cap_enable`` on the default and 64-core builds, ``cap_windup_hold``
+       and ``cap_windup_saturate``, and the capping unit's restart
+       assertions.
