@@ -1,15 +1,12 @@
 // Events at full holding registers, and resonance-set entries at a full log
 #include <map>
 
-#include "loop_util.h"
+#include "log_util.h"
 
 namespace {
 
 using namespace wk;
 
-constexpr int kBlock = 64;
-constexpr int kDecim = 4;
-constexpr uint64_t kBlockCycles = kBlock * kDecim;
 constexpr uint32_t kTripTemp = 500;
 constexpr int kBurstCycles = 40;
 constexpr int kBursts = 6;
@@ -45,34 +42,9 @@ struct Storm {
   }
 };
 
-struct Bench {
-  ToneSensors sensors;
-  FlagWatch flags;
+struct Bench : ToneBench {
   Storm storm;
 };
-
-// Tone on every site until all flags set, then off until all clear
-bool episode(Context& ctx, Bench& b) {
-  const uint32_t sets = b.flags.sets, clears = b.flags.clears;
-  b.sensors.tones[0].amplitude = 30.0;
-  const bool set = ctx.wait_until([&]() { return b.flags.sets >= sets + kNumSites; }, 12 * kBlockCycles);
-  b.sensors.tones[0].amplitude = 0.0;
-  const bool clear = ctx.wait_until([&]() { return b.flags.clears >= clears + kNumSites; }, 12 * kBlockCycles);
-  if (!set || !clear) {
-    ctx.check(false, "episode: %u of %d sites set and %u cleared", b.flags.sets - sets, kNumSites,
-              b.flags.clears - clears);
-    return false;
-  }
-  ctx.step(2 * kNumSites + 8);
-  return true;
-}
-
-// Read the whole log; returns the number of entries
-int drain(Context& ctx) {
-  int entries = 0;
-  while (pop_log(ctx).type != 0) ++entries;
-  return entries;
-}
 
 // Fill the log to its depth from the storm, then let the holding registers empty into it
 void fill_log(Context& ctx, Bench& b) {
@@ -123,35 +95,17 @@ WK_SCENARIO(log_hold_drop, "events at full holding registers keep the held DATA 
             "entries at a full log are counted in LOG_DROP only, with free slots and with every slot "
             "reserved", 1500000) {
   using namespace wk;
-  for (int d = 0; d < kNumDomains; ++d) ctx.plants.set_domain(d, 150, 20);
   Bench b;
-  ToneSensors::Tone tone;
-  tone.hz = 25e6;
-  b.sensors.tones.push_back(tone);
-  b.sensors.noise_codes = 0.5;
-  b.sensors.attach(ctx);
+  start_tone_bench(ctx, b);
   b.storm.attach(ctx);
-  b.flags.attach(ctx);
   program_fault_sites(ctx, 0, 1);
   ctx.write_ok(WK_PCU_FAULT_MISS_LIMIT, 1);
   ctx.write_ok(WK_PCU_THERM_LIMIT, kTripTemp << WK_PCU_THERM_LIMIT_TRIP_SHIFT);
   ctx.write_ok(WK_PCU_THERM_CTRL, 0xFF);
-
-  // Short blocks, bin 0 on the tone, and a detector that follows each block
-  LoopSpectrum spectrum;
-  spectrum.decim = kDecim;
-  spectrum.block = kBlock;
-  spectrum.f_res = tone.hz;
-  program_loop_spectrum(ctx, spectrum);
-  DetectSetup detect;
-  detect.shift = 0;
-  detect.set_count = 1;
-  detect.clear_count = 1;
-  detect.clear_thresh = -1024;
-  program_detect(ctx, detect);
-  ctx.step(4 * kBlockCycles);
+  program_short_blocks(ctx);
+  ctx.step(4 * kShortBlockCycles);
   if (!ctx.model.has_log()) ctx.fail("the model found no event log in this build");
-  drain(ctx);
+  drain_log(ctx);
   ctx.write_ok(WK_PCU_LOG_DROP, 0);
 
   // Bursts from every site, the stray source and the thermal source, read back after each
@@ -204,17 +158,16 @@ WK_SCENARIO(log_hold_drop, "events at full holding registers keep the held DATA 
             thermal_events - thermal_entries);
 
   // Resonance-set entries at a full log while slots are free
-  const uint32_t info = ctx.read(WK_PCU_SNAP_INFO);
-  const int slots = static_cast<int>((info >> 16) & 0x1FF);
+  const int slots = read_snap_info(ctx).slots;
   fill_log(ctx, b);
   episode_at_full_log(ctx, b, "free slots");
-  ctx.check(drain(ctx) == LogRef::kDepth, "the full log did not read back 128 entries");
+  ctx.check(drain_log(ctx) == LogRef::kDepth, "the full log did not read back 128 entries");
 
   // Reserve every slot with the log read after each episode
   int episodes = 0;
   while ((ctx.read(WK_PCU_SNAP_STATUS) & WK_PCU_SNAP_STATUS_RESERVED_MASK) < static_cast<uint32_t>(slots)) {
     if (!episode(ctx, b)) return;
-    drain(ctx);
+    drain_log(ctx);
     if (++episodes > slots) ctx.fail("%d episodes without reserving every slot", episodes);
   }
   ctx.info("every one of %d slots reserved after %d episodes", slots, episodes);
@@ -222,14 +175,9 @@ WK_SCENARIO(log_hold_drop, "events at full holding registers keep the held DATA 
   // Resonance-set entries at a full log with no slot free
   fill_log(ctx, b);
   episode_at_full_log(ctx, b, "no slot free");
-  drain(ctx);
+  drain_log(ctx);
 
   // The log still takes set entries without a snapshot once it has room
-  const uint32_t before = ctx.read(WK_PCU_LOG_NO_SNAPSHOT) & 0xFFFF;
-  if (!episode(ctx, b)) return;
-  const uint32_t after = ctx.read(WK_PCU_LOG_NO_SNAPSHOT) & 0xFFFF;
-  ctx.check(after - before == static_cast<uint32_t>(kNumSites), "%u entries without a snapshot, expected %d",
-            after - before, kNumSites);
-  ctx.check(ctx.read(WK_PCU_IRQ_STATUS) & WK_PCU_IRQ_NO_SNAPSHOT, "NO_SNAPSHOT interrupt status clear");
-  drain(ctx);
+  if (!episode_without_snapshot(ctx, b)) return;
+  drain_log(ctx);
 }

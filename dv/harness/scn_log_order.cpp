@@ -3,7 +3,7 @@
 #include <set>
 #include <string>
 
-#include "loop_util.h"
+#include "log_util.h"
 
 namespace {
 
@@ -389,8 +389,7 @@ WK_SCENARIO(log_order, "round-robin order of the event log arbiter with events o
            static_cast<unsigned long long>(log.pointer_decided()), types.size());
   ctx.check(types.size() == 9, "only %zu of the 9 event types reached the log", types.size());
   ctx.expect_read(WK_PCU_LOG_DROP, 0, 0xFFFF, "LOG_DROP");
-  ctx.check(log.rule_breaks() == 0, "%llu breaks of the snapshot rule, the first: %s",
-            static_cast<unsigned long long>(log.rule_breaks()), log.first_break().c_str());
+  expect_snapshot_rule(ctx);
 }
 
 WK_SCENARIO(log_snapshot_bound, "set events of every site in one round of 64-sample blocks behind every other "
@@ -438,12 +437,10 @@ WK_SCENARIO(log_snapshot_bound, "set events of every site in one round of 64-sam
 
     // Back-to-back log reads from a few edges before H, then snapshot reads, while the copies run
     while (ctx.dut_cycle() < set_edge - 4) ctx.step();
-    const uint32_t info = ctx.read(WK_PCU_SNAP_INFO);
-    const int slots = static_cast<int>((info >> 16) & 0x1FF);
+    const int slots = read_snap_info(ctx).slots;
     for (int n = 0; n < 2 * kNumSites + 24; ++n) ctx.read(WK_PCU_LOG_DATA_LO);
     const uint32_t pointer = ctx.read(WK_PCU_SNAP_RELEASE) & 0xFF;
-    for (int a = 0; a < kNumSites * words; ++a)
-      ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD((pointer * words + a) % (slots * words))));
+    read_snapshot_words(ctx, static_cast<int>(pointer) * words, kNumSites * words, slots * words);
     ctx.step(kBlockCycles);
 
     // Every flagged site set at H, and the copies ended within the bound
@@ -484,8 +481,7 @@ WK_SCENARIO(log_snapshot_bound, "set events of every site in one round of 64-sam
     const uint32_t clears = b.flags.clears;
     ctx.wait_until([&]() { return b.flags.clears >= clears + __builtin_popcount(flagged); }, 16 * kBlockCycles);
     ctx.step(4 * kBlockCycles);
-    while (pop_log(ctx).type != 0) {
-    }
+    drain_log(ctx);
     for (;;) {
       const uint32_t reserved = ctx.read(WK_PCU_SNAP_STATUS) & WK_PCU_SNAP_STATUS_RESERVED_MASK;
       if (reserved == 0) break;
@@ -499,7 +495,5 @@ WK_SCENARIO(log_snapshot_bound, "set events of every site in one round of 64-sam
             static_cast<unsigned long long>(ctx.model.log().no_snapshot()));
   ctx.check(ctx.model.log().dropped() == 0, "%llu events dropped", static_cast<unsigned long long>(ctx.model.log().dropped()));
   report_drops(ctx);
-  const LogRef& log = ctx.model.log();
-  ctx.check(log.rule_breaks() == 0, "%llu breaks of the snapshot rule, the first: %s",
-            static_cast<unsigned long long>(log.rule_breaks()), log.first_break().c_str());
+  expect_snapshot_rule(ctx);
 }

@@ -1,15 +1,12 @@
 // Reset with drops waiting and in the middle of a snapshot copy
 #include <vector>
 
-#include "loop_util.h"
+#include "log_util.h"
 
 namespace {
 
 using namespace wk;
 
-constexpr int kBlock = 64;
-constexpr int kDecim = 4;
-constexpr uint64_t kBlockCycles = kBlock * kDecim;
 constexpr int kWords = LogRef::kSlotWords;
 
 // A stray response and a trip pin change every cycle while on
@@ -29,26 +26,14 @@ struct Storm {
   }
 };
 
-struct Bench {
-  ToneSensors sensors;
-  FlagWatch flags;
+struct Bench : ToneBench {
   Storm storm;
 };
 
 // Sites, short blocks with bin 0 on the tone, and a detector that follows each block
 void program(Context& ctx) {
   program_quiet_sites(ctx);
-  LoopSpectrum spectrum;
-  spectrum.decim = kDecim;
-  spectrum.block = kBlock;
-  spectrum.f_res = 25e6;
-  program_loop_spectrum(ctx, spectrum);
-  DetectSetup detect;
-  detect.shift = 0;
-  detect.set_count = 1;
-  detect.clear_count = 1;
-  detect.clear_thresh = -1024;
-  program_detect(ctx, detect);
+  program_short_blocks(ctx);
 }
 
 // Word `word` of a copy of the site's averages as they stand now
@@ -115,15 +100,9 @@ void reset_with_drops(Context& ctx, Bench& b, int cycles) {
 WK_SCENARIO(log_reset_copy, "reset with drops waiting and events held, and reset at the edge of each word of a "
             "snapshot copy: the slot keeps its old words from there on, read from cycle 0", 1500000) {
   using namespace wk;
-  for (int d = 0; d < kNumDomains; ++d) ctx.plants.set_domain(d, 150, 20);
   Bench b;
-  ToneSensors::Tone tone;
-  tone.hz = 25e6;
-  b.sensors.tones.push_back(tone);
-  b.sensors.noise_codes = 0.5;
-  b.sensors.attach(ctx);
+  start_tone_bench(ctx, b);
   b.storm.attach(ctx);
-  b.flags.attach(ctx);
   ctx.step(20);
   if (!ctx.model.has_log()) ctx.fail("the model found no event log in this build");
 
@@ -133,8 +112,8 @@ WK_SCENARIO(log_reset_copy, "reset with drops waiting and events held, and reset
 
   // Fill the first slots with complete copies
   program(ctx);
-  b.sensors.tones[0].amplitude = 30.0;
-  if (!ctx.wait_until([&]() { return b.flags.sets >= static_cast<uint32_t>(kNumSites); }, 12 * kBlockCycles))
+  b.sensors.tones[0].amplitude = kToneCodes;
+  if (!ctx.wait_until([&]() { return b.flags.sets >= static_cast<uint32_t>(kNumSites); }, 12 * kShortBlockCycles))
     ctx.fail("%u of %d sites set", b.flags.sets, kNumSites);
   const LogRef& log = ctx.model.log();
   if (!ctx.wait_until([&]() { return log.reserved() >= static_cast<uint32_t>(kNumSites) && !log.copy_writes_now(); },
@@ -142,7 +121,7 @@ WK_SCENARIO(log_reset_copy, "reset with drops waiting and events held, and reset
     ctx.fail("the copies never ended");
   b.sensors.tones[0].amplitude = 0.0;
   std::vector<uint32_t> old = memory(ctx);
-  for (int a = 0; a < kNumSites * kWords; ++a) ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD(a)));
+  read_snapshot_words(ctx, 0, kNumSites * kWords);
 
   // Cut a copy at each word of the first slot, then in the middle of the second
   struct Cut {
@@ -159,13 +138,13 @@ WK_SCENARIO(log_reset_copy, "reset with drops waiting and events held, and reset
     ctx.reset(4);
     b.sensors.noise_codes = noise[round++ % 5];
     program(ctx);
-    ctx.step(2 * kBlockCycles);
-    b.sensors.tones[0].amplitude = 30.0;
+    ctx.step(2 * kShortBlockCycles);
+    b.sensors.tones[0].amplitude = kToneCodes;
 
     // Follow the copies word by word up to the edge that would write the cut word
     std::vector<uint32_t> fresh = old;
     uint32_t would_write = 0;
-    const uint64_t end = ctx.cycle() + 12 * kBlockCycles;
+    const uint64_t end = ctx.cycle() + 12 * kShortBlockCycles;
     for (;;) {
       if (ctx.cycle() > end) ctx.fail("no copy reached slot %d word %d", cut.slot, cut.word);
       if (log.copy_slot() >= 0) {

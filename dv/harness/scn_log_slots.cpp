@@ -1,74 +1,18 @@
 // Snapshot slots and release order
-#include "loop_util.h"
-
-namespace {
-
-using namespace wk;
-
-constexpr int kBlock = 64;
-constexpr int kDecim = 4;
-constexpr uint64_t kBlockCycles = kBlock * kDecim;
-
-struct Bench {
-  ToneSensors sensors;
-  FlagWatch flags;
-};
-
-// Tone on every site until all flags set, then off until all clear
-bool episode(Context& ctx, Bench& b) {
-  const uint32_t sets = b.flags.sets, clears = b.flags.clears;
-  b.sensors.tones[0].amplitude = 30.0;
-  const bool set = ctx.wait_until([&]() { return b.flags.sets >= sets + kNumSites; }, 12 * kBlockCycles);
-  b.sensors.tones[0].amplitude = 0.0;
-  const bool clear = ctx.wait_until([&]() { return b.flags.clears >= clears + kNumSites; }, 12 * kBlockCycles);
-  if (!set || !clear) {
-    ctx.check(false, "episode: %u of %d sites set and %u cleared", b.flags.sets - sets, kNumSites,
-              b.flags.clears - clears);
-    return false;
-  }
-  ctx.step(2 * kNumSites + 8);
-  return true;
-}
-
-// Fail on a copy word that differs from its site's averages at the set event, or a round that meets a copy
-void expect_snapshot_rule(Context& ctx) {
-  const LogRef& log = ctx.model.log();
-  ctx.check(log.rule_breaks() == 0, "%llu breaks of the snapshot rule, the first: %s",
-            static_cast<unsigned long long>(log.rule_breaks()), log.first_break().c_str());
-}
-
-}  // namespace
+#include "log_util.h"
 
 WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with the log full, every snapshot "
             "checked, no-snapshot entries and release order", 3000000) {
   using namespace wk;
-  for (int d = 0; d < kNumDomains; ++d) ctx.plants.set_domain(d, 150, 20);
-  Bench b;
-  ToneSensors::Tone tone;
-  tone.hz = 25e6;
-  b.sensors.tones.push_back(tone);
-  b.sensors.noise_codes = 0.5;
-  b.sensors.attach(ctx);
-  b.flags.attach(ctx);
+  ToneBench b;
+  start_tone_bench(ctx, b);
   program_quiet_sites(ctx);
-
-  // Short blocks, bin 0 on the tone, and a detector that follows each block
-  LoopSpectrum spectrum;
-  spectrum.decim = kDecim;
-  spectrum.block = kBlock;
-  spectrum.f_res = tone.hz;
-  program_loop_spectrum(ctx, spectrum);
-  DetectSetup detect;
-  detect.shift = 0;
-  detect.set_count = 1;
-  detect.clear_count = 1;
-  detect.clear_thresh = -1024;
-  program_detect(ctx, detect);
-  ctx.step(4 * kBlockCycles);
-  const uint32_t info = ctx.read(WK_PCU_SNAP_INFO);
-  const int words = static_cast<int>(info & 0xFF), slots = static_cast<int>((info >> 16) & 0x1FF);
+  program_short_blocks(ctx);
+  ctx.step(4 * kShortBlockCycles);
+  const SnapInfo info = read_snap_info(ctx);
+  const int words = info.words, slots = info.slots;
   ctx.info("%d slots of %d words", slots, words);
-  ctx.check(words == (kNumBins + 1) / 2 && slots == 256 / words, "SNAP_INFO 0x%08x", info);
+  ctx.check(words == (kNumBins + 1) / 2 && slots == 256 / words, "SNAP_INFO 0x%08x", info.word);
 
   // Take every slot, or fill the log, whichever comes first, without reading the log
   const int episodes = std::min(slots / kNumSites, 128 / (2 * kNumSites));
@@ -107,19 +51,13 @@ WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with th
             no_snapshot);
 
   // Every snapshot word against the model's copy of the averages
-  for (int a = 0; a < slots * words; ++a) ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD(a)));
+  read_snapshot_words(ctx, 0, slots * words);
   ctx.info("read %d snapshot words", slots * words);
 
   // Popped but not released: a new resonance takes no reserved slot
   if (reserved == static_cast<uint32_t>(slots)) {
-    const uint32_t before = ctx.read(WK_PCU_LOG_NO_SNAPSHOT) & 0xFFFF;
-    if (!episode(ctx, b)) return;
-    const uint32_t after = ctx.read(WK_PCU_LOG_NO_SNAPSHOT) & 0xFFFF;
-    ctx.check(after - before == static_cast<uint32_t>(kNumSites), "%u entries without a snapshot, expected %d",
-              after - before, kNumSites);
-    ctx.check(ctx.read(WK_PCU_IRQ_STATUS) & WK_PCU_IRQ_NO_SNAPSHOT, "NO_SNAPSHOT interrupt status clear");
-    while (pop_log(ctx).type != 0) {
-    }
+    if (!episode_without_snapshot(ctx, b)) return;
+    drain_log(ctx);
   }
 
   // Releases: out of order and unread ones fail, in order they succeed
@@ -132,15 +70,15 @@ WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with th
   // waits on the copies
   const uint32_t reserved_now = ctx.read(WK_PCU_SNAP_STATUS) & WK_PCU_SNAP_STATUS_RESERVED_MASK;
   const int free_slots = slots - static_cast<int>(reserved_now);
-  b.sensors.tones[0].amplitude = 30.0;
+  b.sensors.tones[0].amplitude = kToneCodes;
   const uint32_t sets = b.flags.sets;
-  ctx.wait_until([&]() { return b.flags.sets > sets; }, 12 * kBlockCycles);
+  ctx.wait_until([&]() { return b.flags.sets > sets; }, 12 * kShortBlockCycles);
   ctx.wait_until([&]() { return ctx.model.log().copy_writes_now(); }, 64);
   const ApbResult r = ctx.access(false, static_cast<uint16_t>(WK_PCU_SNAP_WORD(pointer * words)));
   ctx.info("snapshot read during the copy: %d wait states", r.wait_states);
   ctx.check(r.wait_states > 1, "snapshot read during a copy took %d wait states", r.wait_states);
   b.sensors.tones[0].amplitude = 0.0;
-  ctx.step(4 * kBlockCycles);
+  ctx.step(4 * kShortBlockCycles);
   int taken = 0;
   for (;;) {
     const LogEntry e = pop_log(ctx);
@@ -148,7 +86,6 @@ WK_SCENARIO(log_slots, "snapshot slots filled with the log unread, drops with th
     if (e.type == 3 && !(e.data & 0x100)) ++taken;
   }
   ctx.check(taken == std::min(free_slots, kNumSites), "%d set entries took a slot with %d free", taken, free_slots);
-  for (int a = 0; a < 2 * words; ++a)
-    ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD((pointer * words + a) % (slots * words))));
+  read_snapshot_words(ctx, static_cast<int>(pointer) * words, 2 * words, slots * words);
   expect_snapshot_rule(ctx);
 }

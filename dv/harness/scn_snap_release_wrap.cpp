@@ -1,17 +1,11 @@
 // Snapshot release across the end of the slot range
-#include "loop_util.h"
+#include "log_util.h"
 
 namespace {
 
 using namespace wk;
 
-constexpr int kBlock = 64;
-constexpr int kDecim = 4;
-constexpr uint64_t kBlockCycles = kBlock * kDecim;
-
-struct Bench {
-  ToneSensors sensors;
-  FlagWatch flags;
+struct Bench : ToneBench {
   int slots = 0;
   int words = 0;
   int next_slot = 0;        // slot the next snapshot entry must name
@@ -21,19 +15,6 @@ struct Bench {
   int wraps = 0;
 };
 
-// Tone on every site until all flags set, then off until all clear
-bool episode(Context& ctx, Bench& b) {
-  const uint32_t sets = b.flags.sets, clears = b.flags.clears;
-  b.sensors.tones[0].amplitude = 30.0;
-  const bool set = ctx.wait_until([&]() { return b.flags.sets >= sets + kNumSites; }, 12 * kBlockCycles);
-  b.sensors.tones[0].amplitude = 0.0;
-  const bool clear = ctx.wait_until([&]() { return b.flags.clears >= clears + kNumSites; }, 12 * kBlockCycles);
-  ctx.step(2 * kNumSites + 8);
-  ctx.check(set && clear, "episode: %u of %d sites set and %u cleared", b.flags.sets - sets, kNumSites,
-            b.flags.clears - clears);
-  return set && clear;
-}
-
 // Read the log; every snapshot entry names the next slot, and its words are read back
 void read_entries(Context& ctx, Bench& b) {
   for (;;) {
@@ -42,7 +23,7 @@ void read_entries(Context& ctx, Bench& b) {
     if (e.type != WK_PCU_EVENT_RES_SET) continue;
     ctx.check(!(e.data & 0x100), "RES_SET of site %u without a snapshot", e.index);
     ctx.check(e.data == b.next_slot, "RES_SET of site %u names slot %u, expected %d", e.index, e.data, b.next_slot);
-    for (int w = 0; w < b.words; ++w) ctx.read(static_cast<uint16_t>(WK_PCU_SNAP_WORD(e.data * b.words + w)));
+    read_snapshot_words(ctx, e.data * b.words, b.words);
     b.unreleased.push_back(e.data & 0xFF);
     b.next_slot = (b.next_slot + 1) % b.slots;
   }
@@ -76,42 +57,23 @@ void release(Context& ctx, Bench& b, size_t count) {
 WK_SCENARIO(snap_release_wrap, "snapshots taken and released in order until the release pointer wraps, with "
             "reserved slots on both sides of the wrap, against the log reference", 1200000) {
   using namespace wk;
-  for (int d = 0; d < kNumDomains; ++d) ctx.plants.set_domain(d, 150, 20);
   Bench b;
-  ToneSensors::Tone tone;
-  tone.hz = 25e6;
-  b.sensors.tones.push_back(tone);
-  b.sensors.noise_codes = 0.5;
-  b.sensors.attach(ctx);
-  b.flags.attach(ctx);
+  start_tone_bench(ctx, b);
   program_quiet_sites(ctx);
-
-  // Short blocks, bin 0 on the tone, and a detector that follows each block
-  LoopSpectrum spectrum;
-  spectrum.decim = kDecim;
-  spectrum.block = kBlock;
-  spectrum.f_res = tone.hz;
-  program_loop_spectrum(ctx, spectrum);
-  DetectSetup detect;
-  detect.shift = 0;
-  detect.set_count = 1;
-  detect.clear_count = 1;
-  detect.clear_thresh = -1024;
-  program_detect(ctx, detect);
-  ctx.step(4 * kBlockCycles);
+  program_short_blocks(ctx);
+  ctx.step(4 * kShortBlockCycles);
   if (!ctx.model.has_log() || !ctx.model.has_resdet()) ctx.fail("the model found no event log or detection unit");
-  const uint32_t info = ctx.read(WK_PCU_SNAP_INFO);
-  b.words = static_cast<int>(info & 0xFF);
-  b.slots = static_cast<int>((info >> 16) & 0x1FF);
+  const SnapInfo info = read_snap_info(ctx);
+  b.words = info.words;
+  b.slots = info.slots;
   ctx.info("%d slots of %d words", b.slots, b.words);
-  while (pop_log(ctx).type != 0) {
-  }
+  drain_log(ctx);
 
   // Keep one episode's slots reserved behind the next, so the reserved range spans the wrap
   const int target = b.slots + 2 * kNumSites;
   int episodes = 0;
   while (b.releases < target) {
-    if (!episode(ctx, b)) return;
+    if (!episode(ctx, b, true)) return;
     ++episodes;
     read_entries(ctx, b);
     const size_t keep = std::min<size_t>(kNumSites, b.slots / 4);
@@ -125,7 +87,5 @@ WK_SCENARIO(snap_release_wrap, "snapshots taken and released in order until the 
   ctx.write_err(WK_PCU_SNAP_RELEASE, static_cast<uint32_t>(b.release_pointer));
   ctx.check(ctx.model.log().no_snapshot() == 0, "%llu set entries without a snapshot",
             static_cast<unsigned long long>(ctx.model.log().no_snapshot()));
-  const LogRef& log = ctx.model.log();
-  ctx.check(log.rule_breaks() == 0, "%llu breaks of the snapshot rule, the first: %s",
-            static_cast<unsigned long long>(log.rule_breaks()), log.first_break().c_str());
+  expect_snapshot_rule(ctx);
 }
