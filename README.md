@@ -11,6 +11,10 @@ once every 10 us by weighted max-min sharing, and steps each domain's voltage
 and frequency through its regulator and clock generator in a safe order.
 Software reaches it over APB4.
 
+This is release 1.0, which `BUILD[31:24]` reads as 0x10. The release has
+every feature of the requirements, and its known issues are listed at the end
+of this page.
+
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 and the C register header is [sw/wk_pcu_regs.h](sw/wk_pcu_regs.h). The review
 findings and the tests that cover them are in
@@ -80,17 +84,17 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 
 | Command | What it does |
 |---|---|
-| `make lint test elab mutants` | The test command, as CI runs it. |
+| `make lint test elab mutants coverage formal` | The test command, as CI runs it (`.ci/run` starts the proofs beside the tests). |
 | `make lint` | Lint of all seven builds with Verilator -Wall and slang. |
-| `make test` | Unit testbenches and top-level scenarios, assertions on, random initial state. |
+| `make test` | Unit testbenches and top-level scenarios, assertions on, random initial state. Every model carries coverage counts, and each test writes its own data file. `COVERAGE=0` builds plain models. |
 | `make elab` | Structural check: no latch, loop, undriven or multiply driven net. |
 | `make mutants` | Runs the deliberate test bugs of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv). |
-| `make formal` | SymbiYosys proofs under dv/formal, then the proof wrappers' checks and the allocator's pass invariants in the simulator. Not in CI. |
+| `make formal` | SymbiYosys proofs under dv/formal on three job slots (`FORMAL_CORES`), beside the proof testbenches and the allocator's pass invariants in the simulator. Any task that does not end in a pass fails it. |
 | `make synth` | Synthesis of the default build at the slow corner, with the worst slack of each unit. Not in CI. |
 | `make pnr` | Synthesis and layout of the whole design at a reduced size in the stock ASAP7 flow, with checks of routing, DRC and timing at both corners. Not in CI. |
 | `make equiv` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
 | `make gate` | The reduced build's synthesized netlist simulated from unknown state with the ASAP7 cell models: reset, register reads and a first-droop crossing. `make gate-routed` runs the routed netlist. Not in CI. |
-| `make coverage` | Line, branch and cover-point coverage of the RTL over the test list, with every model built again by Verilator with coverage. Not in CI. |
+| `make coverage` | Merges the coverage data of the last `make test` and reports lines, branches and cover points per unit against 90%. It fails on a missing, stale or failed test's data unless it may run that test again (`COVERAGE_RERUN=1`, the default outside CI). |
 | `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs and the capping steps. |
 
 The harness runs one scenario at a time, for example
