@@ -4,7 +4,10 @@
 # Optimization of the chain's model. At -O1 tb_spectrum.1 ran 12% slower.
 SPECTRUM_OPT ?= -O2
 
-SPECTRUM_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) $(wildcard dv/tb/spectrum/* dv/tb/common/* dv/spectrum/*)
+# The reference scripts' byte-code cache appears when the tests first import
+# them, so it stays out of the dependencies.
+SPECTRUM_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) \
+  $(filter-out %/__pycache__,$(wildcard dv/tb/spectrum/* dv/tb/common/* dv/spectrum/*))
 
 # Build one chain: sites, bins, folder. The chain reads no signal through VPI,
 # and leaving it out makes the simulation about ten times faster.
