@@ -42,13 +42,17 @@ ROUTED_STAGES ?= $(ROUTED_BUILD)/synth/stages
 ROUTED_FILES ?= $(ROUTED_BUILD)/design.f
 ROUTED_KEYS ?=
 
+# Proof folder of the routed netlist, one per size, so that a pass of one
+# size is never taken for another
+ROUTED_DIR = $(GATE_DIR)/routed_$(ROUTED_SIZE)
+
 .PHONY: equiv gate equiv-reduced equiv-routed equiv-default
 
 equiv: equiv-reduced equiv-routed equiv-default
-	@cat $(GATE_DIR)/reduced/eq/summary.txt $(GATE_DIR)/routed/eq/summary.txt
+	@cat $(GATE_DIR)/reduced/eq/summary.txt $(ROUTED_DIR)/eq/summary.txt
 
 equiv-reduced: $(GATE_DIR)/reduced/eq/pass
-equiv-routed: $(GATE_DIR)/routed/eq/pass
+equiv-routed: $(ROUTED_DIR)/eq/pass
 equiv-default: $(GATE_DEFAULT_ITEMS:%=$(GATE_DIR)/%/eq/pass)
 	@cat $(GATE_DIR)/default_*/eq/summary.txt
 	@awk '{ cells += $$2; seconds += $$4 } END { printf "default: %d cells in %d netlists, %d s\n", cells, NR, seconds }' \
@@ -107,7 +111,7 @@ $(GATE_DIR)/%/eq/pass: $(GATE_DIR)/%/synth/net.v $(GATE_DIR)/%/ref/ref.v
 	$(call gate_prove,$(@D),$(GATE_DIR)/$*/ref,$<,$(GATE_DIR)/$*/synth/stages,$$(cat $(GATE_DIR)/$*/synth/cells.txt),$(GATE_TOP_$*))
 
 # Write the reference of the routed netlist from the sources that layout took
-$(GATE_DIR)/routed/ref/ref.v: $(wildcard $(ROUTED_FILES))
+$(ROUTED_DIR)/ref/ref.v: $(wildcard $(ROUTED_FILES))
 	@test -f $(ROUTED_FILES) || { echo "gate: no layout file list at $(ROUTED_FILES)"; exit 1; }
 	@mkdir -p $(@D)
 	@echo "gate: reference of the routed netlist, from $(ROUTED_FILES)"
@@ -115,13 +119,13 @@ $(GATE_DIR)/routed/ref/ref.v: $(wildcard $(ROUTED_FILES))
 	  || { tail -20 $(@D)/ref.log; echo "gate: reference of the routed netlist FAILED"; exit 1; }
 
 # Prove the routed netlist of the reduced build
-$(GATE_DIR)/routed/eq/pass: $(GATE_DIR)/routed/ref/ref.v $(wildcard $(ROUTED_NETLIST))
+$(ROUTED_DIR)/eq/pass: $(ROUTED_DIR)/ref/ref.v $(wildcard $(ROUTED_NETLIST))
 	@test -f $(ROUTED_NETLIST) || { echo "gate: no routed netlist at $(ROUTED_NETLIST)"; exit 1; }
 	@test -d $(ROUTED_STAGES) || { echo "gate: no synthesis stages at $(ROUTED_STAGES)"; exit 1; }
 	@mkdir -p $(@D)
-	@$(call signoff_count,$(@D),$(ROUTED_NETLIST),$(TOP),$(GATE_LIBS)) > $(GATE_DIR)/routed/counts.txt 2>&1 \
-	  || { tail $(GATE_DIR)/routed/counts.txt; exit 1; }
-	$(call gate_prove,$(@D),$(GATE_DIR)/routed/ref,$(ROUTED_NETLIST),$(ROUTED_STAGES),$$(awk '/ cells$$/ { print $$1; exit }' $(GATE_DIR)/routed/counts.txt),$(TOP),$(ROUTED_KEYS))
+	@$(call signoff_count,$(@D),$(ROUTED_NETLIST),$(TOP),$(GATE_LIBS)) > $(ROUTED_DIR)/counts.txt 2>&1 \
+	  || { tail $(ROUTED_DIR)/counts.txt; exit 1; }
+	$(call gate_prove,$(@D),$(ROUTED_DIR)/ref,$(ROUTED_NETLIST),$(ROUTED_STAGES),$$(awk '/ cells$$/ { print $$1; exit }' $(ROUTED_DIR)/counts.txt),$(TOP),$(ROUTED_KEYS))
 
 # Run the top-level test on a netlist: folder, netlist
 define gate_sim
