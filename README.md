@@ -110,7 +110,8 @@ committed, with the make target that measured each. The `make measure` rows of
 the capping steps at 1 ms (`cap-step.3` to `.5`) and of the full spectrum
 cross were run before the last changes to the CORDIC and the telemetry
 estimate, each of which was proved equal to the logic it replaced. The other
-`make measure` rows were run on the final RTL.
+`make measure` rows were run on the final RTL, and so were the rows of
+`make synth`, `make pnr`, `make equiv`, `make gate` and `make gate-routed`.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -130,16 +131,17 @@ estimate, each of which was proved equal to the logic it replaced. The other
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (m027 under held sweep settings), 2 waived as equivalent, in 82 s | `make mutants` |
-| Size at the slow corner | none given | 435,140 cells (93,102 registers), 60,443.3 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +107.8 ps by the synthesis tool's own timer, in the DVFS sequencers' timeout counters; +681.7 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
-| Hold slack, fast corner | no negative slack | +3.6 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 92,067 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +169.2 ps (in the Goertzel pipeline), total 0; ports timed against the integrator's registers, worst input path +256.7 ps | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +6.1 ps, total 0 (+35.6 ps at WC); worst output path +58.1 ps | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 82,062 cells, 159 s | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 92,069 cells with the 2 RAM macros, 99 s | `make equiv` (`equiv-routed`) |
-| Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 426,731 cells in 12 netlists, all equivalent in 861 s (wk_goertzel 210,647 cells in 583 s) | `make equiv` (`equiv-default`) |
-| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing | `make gate` |
+| Size at the slow corner | none given | 439,949 cells (93,329 registers), 60,917.3 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +91.4 ps by the synthesis tool's own timer, in the timebase's timestamp counter; +700.5 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
+| Hold slack, fast corner | no negative slack | +3.0 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 93,281 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +198.3 ps (in the Goertzel pipeline), total 0; ports timed against the integrator's registers, worst input path +247.3 ps | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +5.0 ps, total 0 (+33.5 ps at WC); worst output path +48.4 ps | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 83,017 cells, 184 s on one thread | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 93,283 cells with the 2 RAM macros, 96 s on two threads | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 149,716 cells with the 2 RAM macros, 151 s on two threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 431,390 cells in 12 netlists, all equivalent in 910 s on one thread (wk_goertzel 215,640 cells in 633 s) | `make equiv` (`equiv-default`) |
+| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 124 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
 | Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 98.4% of line points (788 of 801, Verilator counting a block of statements as one point) and 98.6% of branch points (897 of 910), over the 174 passing tests of the list before the detection floor; every unit at or above 92.6%; 51 of 52 cover points hit, so the target fails | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
@@ -149,24 +151,27 @@ estimate, each of which was proved equal to the logic it replaced. The other
 
 `.ci/run` passed from a fresh clone with an empty HOME in 6 min 9 s on 8 cores.
 
-Synthesis of the default build (`make synth`) gives these figures per unit.
-The tool builds for 1,950 ps and its timer checks the constraints' 2,500 ps.
-The flat netlist names registers by unit but not the other cells.
+Synthesis of the default build (`make synth`) gives these figures per unit on
+the final RTL. The tool builds for 1,950 ps and its timer checks the
+constraints' 2,500 ps. The flat netlist names registers by unit but not the
+other cells, so the registers are counted by the names of the netlist's
+flip-flops. The thermal trip synchronizer (2) and the top level (1) hold the
+other three.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 43,677 | +169.6 ps (CORDIC rotation stages +231.9 ps), magnitude engines +237.5 ps |
-| wk_decim | 12,774 | +224.1 ps |
-| wk_regs | 10,206 | +159.6 ps |
-| wk_alloc | 7,609 | +402.5 ps |
-| wk_resdet | 5,791 | +295.8 ps |
-| wk_damp | 5,728 | +379.8 ps (token-bucket loop +603.0 ps in an earlier run) |
-| wk_sense | 2,840 | +339.2 ps (droop stage 2 +942.2 ps in an earlier run) |
-| wk_telem | 2,414 | +310.8 ps |
-| wk_cap | 1,149 | +345.2 ps |
-| wk_dvfs | 600 | +107.8 ps |
-| wk_droop | 336 | +657.6 ps |
-| wk_timebase | 77 | +245.3 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 43,817 | +153.0 ps (CORDIC rotation stages +240.5 ps), magnitude engines +221.5 ps |
+| wk_decim | 12,774 | +316.3 ps |
+| wk_regs | 10,100 | +242.7 ps |
+| wk_alloc | 7,609 | +388.4 ps |
+| wk_resdet | 5,879 | +224.4 ps |
+| wk_damp | 5,728 | +358.9 ps |
+| wk_sense | 2,840 | +371.0 ps |
+| wk_telem | 2,414 | +308.7 ps |
+| wk_cap | 1,152 | +302.9 ps |
+| wk_dvfs | 600 | +364.4 ps |
+| wk_droop | 336 | +636.3 ps |
+| wk_timebase | 77 | +91.4 ps |
 
 ## Layout
 
@@ -174,7 +179,7 @@ The flat netlist names registers by unit but not the other cells.
 tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
 takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
 placement, clock tree, routing and the merged GDS, with the two RAM macros.
-The default build is 435,140 cells after synthesis, far past one layout run,
+The default build is 439,949 cells after synthesis, far past one layout run,
 while the reduced build keeps every unit and the top level with fewer cores,
 sites and bins. Every size uses the same settings (syn/config.mk) and
 constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
@@ -199,25 +204,26 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 87,419 (18,946) | 140,682 (30,373) |
-| Cells after layout, beside 2 RAM macros | 92,067 | 150,477 |
-| Cell area | 13,272.0 um2 | 21,627.4 um2 |
-| Core area, utilization | 33,560.4 um2, 41.7% | 53,354.1 um2, 41.9% |
+| Cells after synthesis (registers) | 87,767 (19,026) | 141,367 (30,433) |
+| Cells after layout, beside 2 RAM macros | 93,281 | 149,714 |
+| Cell area | 13,338.6 um2 | 21,628.0 um2 |
+| Core area, utilization | 33,728.8 um2, 41.7% | 53,566.3 um2, 41.7% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +169.2 ps (0) | +170.1 ps (0) |
-| Worst hold slack at BC (total) | +6.1 ps (0) | +6.5 ps (0) |
-| Hold slack at WC, setup slack at BC | +35.6 ps, +1,008.7 ps | +38.9 ps, +977.1 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +256.7 ps, +994.4 ps | +203.5 ps, +1,017.8 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +86.5 ps, +58.1 ps | +91.3 ps, +52.9 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 302.3 to 317.9 ps, 160.2 to 168.9 ps | 375.4 to 389.3 ps, 198.4 to 212.7 ps |
-| Hold buffers | 1,778 | 3,635 |
-| Run time on 3 threads, synthesis and layout | 40 s and 310 s | 43 s and 475 s |
+| Worst setup slack at WC (total) | +198.3 ps (0) | +172.7 ps (0) |
+| Worst hold slack at BC (total) | +5.0 ps (0) | +4.7 ps (0) |
+| Hold slack at WC, setup slack at BC | +33.5 ps, +1,001.3 ps | +37.6 ps, +979.3 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +247.3 ps, +929.5 ps | +208.8 ps, +870.0 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +85.9 ps, +48.4 ps | +82.9 ps, +53.6 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 314.6 to 332.4 ps, 165.6 to 177.5 ps | 341.0 to 361.1 ps, 178.5 to 195.1 ps |
+| Hold buffers | 2,024 | 2,831 |
+| Run time on 3 threads, synthesis and layout | 20 s and 221 s | 46 s and 412 s |
 
 Both columns are from the final RTL. Run times were taken on a shared machine
-under load. The worst setup path at both sizes lies in the Goertzel
-pipeline and its magnitude engine. With the ports timed against the clock at
-i_clk instead, the same sizes took 12,308 and 10,918 hold buffers, most of
-them on the input paths.
+under load. The worst setup path lies in the Goertzel pipeline at the small
+size and in its magnitude engine at the larger one, and the worst hold path
+at BC at both sizes in a resonance detector lane. With the ports timed
+against the clock at i_clk instead, the same sizes took 12,308 and 10,918
+hold buffers, most of them on the input paths.
 
 ## Sign-off checks
 
@@ -270,25 +276,29 @@ the figures and what no test reaches.
   because synthesis builds for 1,950 ps. Built at the 2,500 ps constraint the
   tool spends every spare picosecond on area, and its timer then read -360 ps
   on the whole design (-157.5 ps at a 2,150 ps build). Figures of single
-  paths also move by up to about 100 ps between runs (wk_dvfs, which did not
-  change, read +260.2, +273.0 and +107.8 ps in three runs), so the +107.8 ps
-  of the worst path is a thin margin. The CORDIC read +24.4 ps before its step
-  adders were split into two halves and now reads +187.5 to +240.6 ps.
-  OpenSTA without wires gives +681.7 ps.
-- The layout runs at reduced sizes only. The default build (435,140 cells) is
+  paths also move by up to about 250 ps between runs of logic that did not
+  change (wk_dvfs read +260.2, +273.0, +107.8 and +364.4 ps in four runs,
+  and wk_timebase +245.3 ps before and +91.4 ps on the final RTL), so the
+  +91.4 ps of the worst path is a thin margin. The CORDIC read +24.4 ps
+  before its step adders were split into two halves and now reads +240.5 ps.
+  OpenSTA without wires gives +700.5 ps.
+- The layout runs at reduced sizes only. The default build (439,949 cells) is
   synthesized and timed by `make synth` but not laid out.
 - The port timing assumes that the integrator's registers see the clock
-  within the window of this block's flip-flops at each corner (302 to 318 ps
-  at WC and 160 to 169 ps at BC on the small build). Inside the flow the hold
+  within the window of this block's flip-flops at each corner (315 to 332 ps
+  at WC and 166 to 178 ps at BC on the small build). Inside the flow the hold
   clock carries the fast corner's latency at the slow corner too, so input
   paths get more hold buffers than the slow corner needs. A path between a
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
   with the macro's own clock arrival.
-- Hold slack after layout is thin (+6.1 ps and +6.5 ps at BC at the two
+- Hold slack after layout is thin (+5.0 ps and +4.7 ps at BC at the two
   sizes), with a hold uncertainty of 20 ps against 50 ps for setup. With
   the ports timed against the clock at i_clk the number of hold buffers
   varied widely between runs (21,995 and 34,891 in earlier runs of the two
-  sizes). Its spread under the present port timing was not measured.
+  sizes). Under the present port timing, the run on the final RTL took
+  2,024 and 2,831 hold buffers and a run on the RTL before the last change
+  to the capping limiters took 1,778 and 3,635. No repeated run on one RTL
+  was made, so the spread is not known.
 - Only the router's own DRC is checked. The platform's KLayout DRC was left
   out of `make pnr` because a trial on the small build got through 11 of its
   272 rules in 12 minutes. No LVS was run, and the RAM macros are the platform's abstract fake RAMs,
@@ -385,7 +395,10 @@ the figures and what no test reaches.
   but the checker names no fault to debug from. `make equiv-routed` needs
   `make pnr` to have run with the same BUILD.
 - The flat netlist of `make synth` is not proved whole. The proof of
-  wk_goertzel alone took 583 s and 6.8 GB.
+  wk_goertzel alone took 633 s on one thread and 6.3 GB.
+- `make equiv` proves the routed netlist of one size only, cores4_sites1_bins2
+  unless `ROUTED_SIZE` names another. The routed netlist of the larger size
+  was proved by `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8`.
 - The gate-level test runs without timing, drives known values on every input
   through reset, and covers reset, ten register reads and the first-droop
   path. DVFS commands, the spectrum path, allocation, capping, damping pulses
