@@ -8,6 +8,12 @@ foreach name {AO_RVT_@_nldm_211120.lib.gz INVBUF_RVT_@_nldm_220122.lib.gz OA_RVT
   read_liberty $env(LIB_DIR)/asap7sc7p5t_[string map [list @ $corner] $name]
 }
 
+# Read the RAM macros, which have one library for every corner, as in layout.
+# Without them the macros are black boxes and their paths go untimed.
+foreach name {fakeram7_128x64 fakeram7_256x32} {
+  read_liberty $env(LIB_DIR)/$name.lib
+}
+
 # Time the netlist
 read_verilog $env(NETLIST)
 link_design wk_pcu
