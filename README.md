@@ -110,8 +110,9 @@ committed, with the make target that measured each. The `make measure` rows of
 the capping steps at 1 ms (`cap-step.3` to `.5`) and of the full spectrum
 cross were run before the last changes to the CORDIC and the telemetry
 estimate, each of which was proved equal to the logic it replaced. The other
-`make measure` rows were run on the final RTL, and so were the rows of
-`make synth`, `make pnr`, `make equiv`, `make gate` and `make gate-routed`.
+`make measure` rows were run on the final RTL. The rows of `make synth`,
+`make pnr`, `make equiv`, `make gate` and `make gate-routed` come from runs on
+the final RTL.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -132,8 +133,8 @@ estimate, each of which was proved equal to the logic it replaced. The other
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (m027 under held sweep settings), 2 waived as equivalent, in 82 s | `make mutants` |
 | Size at the slow corner | none given | 439,949 cells (93,329 registers), 60,917.3 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +91.4 ps by the synthesis tool's own timer, in the timebase's timestamp counter; +700.5 ps by OpenSTA on the same netlist with an ideal clock and no parasitics | `make synth` |
-| Hold slack, fast corner | no negative slack | +3.0 ps before any hold repair (OpenSTA, ideal clock) | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +91.4 ps by the synthesis tool's own timer, in the timebase's timestamp counter; +680.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 25 paths from flip-flops into the RAM macros' address, write data, chip enable and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
 | Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 93,281 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
 | Setup slack after layout, slow corner (WC) | no negative slack | +198.3 ps (in the Goertzel pipeline), total 0; ports timed against the integrator's registers, worst input path +247.3 ps | `make pnr` |
 | Hold slack after layout, fast corner (BC) | no negative slack | +5.0 ps, total 0 (+33.5 ps at WC); worst output path +48.4 ps | `make pnr` |
@@ -281,7 +282,18 @@ the figures and what no test reaches.
   and wk_timebase +245.3 ps before and +91.4 ps on the final RTL), so the
   +91.4 ps of the worst path is a thin margin. The CORDIC read +24.4 ps
   before its step adders were split into two halves and now reads +240.5 ps.
-  OpenSTA without wires gives +700.5 ps.
+  OpenSTA without wires gives +680.9 ps.
+- Before hold repair the synthesized default build misses hold at the fast
+  corner by up to 13.7 ps (`make synth`), on the paths from flip-flops into
+  the address, write data and enable pins of the RAM macros (25 paths). The
+  macros' libraries ask 50 ps of hold on those pins, and with an ideal clock
+  and the 20 ps hold margin these paths of about 56 ps fall short.
+  `make synth` builds no clock tree and repairs no hold. After layout, where the
+  tree clocks the macros ahead of the flip-flops and the flow repairs hold,
+  the reduced sizes meet hold at BC with +5.0 and +4.7 ps, but the default
+  build is not laid out. Between flip-flops the synthesized netlist meets
+  hold by +3.0 ps, in a run of the same netlist before the timing read the
+  macros' libraries.
 - The layout runs at reduced sizes only. The default build (439,949 cells) is
   synthesized and timed by `make synth` but not laid out.
 - The port timing assumes that the integrator's registers see the clock
