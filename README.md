@@ -105,33 +105,30 @@ describes the options and plant models.
 
 ## Measured results
 
-Figures from the default build unless a row says otherwise, on the tree as
-committed, with the make target that measured each. The `make measure` rows of
-the capping steps at 1 ms (`cap-step.3` to `.5`) and of the full spectrum
-cross were run before the last changes to the CORDIC and the telemetry
-estimate, each of which was proved equal to the logic it replaced. The other
-`make measure` rows were run on the final RTL. The rows of `make synth`,
-`make pnr`, `make equiv`, `make gate` and `make gate-routed` come from runs on
-the final RTL.
+Figures from the default build unless a row says otherwise, measured on the
+final RTL of release 1.0, with the make target that measured each. The tests,
+mutants, coverage and proofs are from one run of `.ci/run` on 8 cores. The
+machine also ran layout and synthesis during parts of the runs, so their times
+are longer than on a machine of their own.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Sample crossing a threshold to throttle at every core of the domain | at most 5 cycles | 5 edges, counting the sampling edge, on every one of 5,986 crossings; also 5 edges while damping pulses run | `make test` (`droop_bound`, `damp_droop`) |
 | Bin power against a NumPy transform of the same codes, tones 20 dB above the floor | within 0.25 dB at every block length and ratio | worst 0.204 dB (N = 64), 0.157 (128), 0.088 (256), 0.088 (512), 0.086 (1,024), 0.080 (2,048), 0.079 (4,096); per ratio 0.095 to 0.204 dB, worst at R = 4 | `make test` (`tb_spectrum.1` to `.8`) |
-| The same, every block length at every even ratio | as above | worst 0.206 dB over 71,553 bin results, run before the decimator's last pipeline change, which moves samples in time and leaves their values | `make measure` (`tb_spectrum.21` to `.24`) |
+| The same, every block length at every even ratio | as above | worst 0.204 dB over 71,553 bin results | `make measure` (`tb_spectrum.21` to `.24`) |
 | Full-scale tones over 4,096 samples | no overflow | no accumulator assertion fired; worst tone bin 0.206 dB | `make test` (`tb_spectrum.12`) |
 | Tone at 62.5 MHz at R = 4, beside an equal 37.5 MHz tone | no bin raised, 37.5 MHz bin within 0.25 dB | every folded bin at least 40 dB under an equal passband tone (7.8 dB of margin at the top level); 37.5 MHz bin 0.104 dB | `make test` (`tb_spectrum.11`, `spectrum_fold`) |
 | Ripple at a Q 6 resonance at 37.5 MHz, damping on against off, same seed | at least 6 dB lower, activity cut at most 15% | 46.89 to 13.45 mV p-p, 10.85 dB, no activity cut; site flagged 60 us (5.9 blocks) after the loop starts | `make test` (`resonance.11`) |
 | The same at other resonances, Q and ratios | as above | Q 3: 9.32 dB; Q 10: 11.74 dB; 25 MHz: 11.77 dB; 15 MHz at R = 8: 23.47 dB; 8 MHz at R = 16: 22.03 dB with 4.6% cut; N = 256: 10.13 dB. With throttled work lost (no backlog): 3.37 dB with 19.1% cut, a miss | `make measure` (`resonance.21` to `.28`) |
-| Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%; 220 W from load 0.3: 1.00 window, peak +2.74% | `make measure` (`cap-step.3` to `.5`) |
+| Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%, final +0.08%; 220 W from load 0.3: 1.00 window, peak +2.78%, final -0.16% | `make measure` (`cap-step.3` to `.5`) |
 | The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 198 tests: 197 passed and `tb_spectrum.13` failed as a known issue, built and run in 277 s | `make test` |
+| Unit and top-level tests | all pass | 227 tests: 226 passed and `tb_spectrum.13` failed as a known issue, built and run with coverage counts in 1,459 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 26 killed, 2 proved equivalent (m027 under held sweep settings), 2 waived as equivalent, in 82 s | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent (m001, and m027 under held sweep settings), 1 waived as equivalent (m002), in 385 s | `make mutants` |
 | Size at the slow corner | none given | 439,949 cells (93,329 registers), 60,917.3 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +91.4 ps by the synthesis tool's own timer, in the timebase's timestamp counter; +680.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 25 paths from flip-flops into the RAM macros' address, write data, chip enable and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
@@ -144,13 +141,14 @@ the final RTL.
 | Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 431,390 cells in 12 netlists, all equivalent in 910 s on one thread (wk_goertzel 215,640 cells in 633 s) | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 124 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 98.4% of line points (788 of 801, Verilator counting a block of statements as one point) and 98.6% of branch points (897 of 910), over the 174 passing tests of the list before the detection floor; every unit at or above 92.6%; 51 of 52 cover points hit, so the target fails | `make coverage` |
-| Five-cycle bound, proof | proved | proved by k-induction at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (806 of 806, Verilator counting a block of statements as one point) and 99.6% of branch points (902 of 906) over the 225 tests that passed, every unit at or above 97.1% of branches; 52 of 52 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
+| Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
-| Grant sum within the budget, proof | proved | proved by k-induction at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered | `make formal` (`alloc`) |
-| No bucket above its depth, proof | proved | proved by k-induction for one core's two buckets, fed as the damping unit feeds them | `make formal` (`damp`) |
+| Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
+| No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 551 s on two job slots beside the tests | `make formal` |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 6 min 9 s on 8 cores.
+`.ci/run` (`make lint test elab mutants coverage formal`) ran from a fresh clone with an empty HOME in 31 min 9 s on 8 cores shared with the layout and synthesis runs, against the half-hour aim.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 the final RTL. The tool builds for 1,950 ps and its timer checks the
@@ -242,15 +240,26 @@ first-droop thresholds of site 0 with domains 0 and 2 in its mask, expecting
 the throttle at cores 0 and 1 and, at level 2, the stretch of those domains
 five edges after the sample.
 
-`make coverage` builds every model of the test list again with Verilator's
-line and user coverage at -O0 (the unit testbenches too, because the team
-simulator counts no coverage), runs the list with one data file per test,
-merges them, and reports lines, branches and cover points per file and unit
-against 90%. The generated constant tables, the RAM models and the checker
-code are excluded, each with its reason in dv/coverage. The test plan lists
-the figures and what no test reaches.
+The equivalence flow was shown once to fail on a real fault. In a copy of
+wk_droop's synthesized netlist one AND gate driving `o_escalate[1]` was
+changed to an OR gate, and the checker, run as `make equiv` runs it on a unit,
+ended not equivalent in 92.5 s with a counterexample in frame 1 that names
+that gate. This deliberate test bug was run on a copy outside the tree and is
+kept in no file.
+
+`make coverage` reads the data files that every test of the last `make test`
+wrote, because every test model carries Verilator's line and user coverage.
+It merges them and reports lines, branches and cover points per file and
+unit against 90%. It fails on a test whose data is missing, stale or from a
+failed run (unless it may run that test again), on an unparsed line and on a
+cover point never hit. The generated constant tables, the RAM models, the
+checker code and eleven unreachable points are excluded, each with its reason
+in dv/coverage/exclusions.txt. The test plan lists the figures.
 
 ## Known issues
+
+Each line below was reread for release 1.0. None is a known data corruption
+or hang.
 
 - With the window off at N = 64 and 128, bins near a tone off the bin grid at
   0.40 of the output rate read up to 0.40 dB from the reference
@@ -268,11 +277,16 @@ the figures and what no test reaches.
 - Capping settling was measured in closed loop at windows of 1 ms to 2.04 ms
   only. Ten windows of the longest setting (64 s) would be 2.6e11 cycles,
   beyond the simulation's reach.
-- The capping settling time grows with the gap between the ceiling and the load's power,
-  because a limiter that does not set the budget holds its integrator at the
-  ceiling. At the 64 s window an average can stop up to 98/256 of a power unit
-  short of a constant input. In `cap_current` the current limiter sets the
-  budget but its average does not reach the limit within the run.
+- The capping settling time grows with the gap between the ceiling and the
+  load's power, because a limiter that does not set the budget holds its
+  integrator at the budget. At the 64 s window an average can stop up to
+  98/256 of a power unit short of a constant input. `cap_current` runs its
+  current limiter at gains below the recommended ones, and although that
+  limiter sets the budget from about the tenth period, its average is still
+  rising (38.1 A against a limit of 10 A) when the run ends after 40 periods.
+- A limiter enabled at strobe edge `s` restarts from the ceiling at edge
+  `s + 1`. No test lands a reset or a thermal trip in the cycle between the
+  two edges.
 - The positive setup slack of the synthesis tool's own timer holds only
   because synthesis builds for 1,950 ps. Built at the 2,500 ps constraint the
   tool spends every spare picosecond on area, and its timer then read -360 ps
@@ -280,20 +294,18 @@ the figures and what no test reaches.
   paths also move by up to about 250 ps between runs of logic that did not
   change (wk_dvfs read +260.2, +273.0, +107.8 and +364.4 ps in four runs,
   and wk_timebase +245.3 ps before and +91.4 ps on the final RTL), so the
-  +91.4 ps of the worst path is a thin margin. The CORDIC read +24.4 ps
-  before its step adders were split into two halves and now reads +240.5 ps.
-  OpenSTA without wires gives +680.9 ps.
+  +91.4 ps of the worst path is a thin margin. OpenSTA without wires gives
+  +680.9 ps.
 - Before hold repair the synthesized default build misses hold at the fast
-  corner by up to 13.7 ps (`make synth`), on the paths from flip-flops into
-  the address, write data and enable pins of the RAM macros (25 paths). The
-  macros' libraries ask 50 ps of hold on those pins, and with an ideal clock
-  and the 20 ps hold margin these paths of about 56 ps fall short.
-  `make synth` builds no clock tree and repairs no hold. After layout, where the
-  tree clocks the macros ahead of the flip-flops and the flow repairs hold,
-  the reduced sizes meet hold at BC with +5.0 and +4.7 ps, but the default
-  build is not laid out. Between flip-flops the synthesized netlist meets
-  hold by +3.0 ps, in a run of the same netlist before the timing read the
-  macros' libraries.
+  corner by up to 13.7 ps (`make synth`), on 25 paths from flip-flops into
+  the address, write data and enable pins of the RAM macros. The macros'
+  libraries ask 50 ps of hold on those pins, and with an ideal clock and the
+  20 ps hold margin these paths of about 56 ps fall short. `make synth` builds
+  no clock tree and repairs no hold. After layout, where the flow repairs
+  hold, the reduced sizes meet hold at BC with +5.0 and +4.7 ps, but the
+  default build is not laid out. Between flip-flops the synthesized netlist
+  meets hold by +3.0 ps, in a run of the same netlist before the timing read
+  the macros' libraries.
 - The layout runs at reduced sizes only. The default build (439,949 cells) is
   synthesized and timed by `make synth` but not laid out.
 - The port timing assumes that the integrator's registers see the clock
@@ -302,44 +314,42 @@ the figures and what no test reaches.
   clock carries the fast corner's latency at the slow corner too, so input
   paths get more hold buffers than the slow corner needs. A path between a
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
-  with the macro's own clock arrival.
+  with the macro's own clock arrival. The alignment hooks into the stock
+  flow's timing repair, and `make pnr` stops if the flow lacks it.
 - Hold slack after layout is thin (+5.0 ps and +4.7 ps at BC at the two
-  sizes), with a hold uncertainty of 20 ps against 50 ps for setup. With
-  the ports timed against the clock at i_clk the number of hold buffers
-  varied widely between runs (21,995 and 34,891 in earlier runs of the two
-  sizes). Under the present port timing, the run on the final RTL took
-  2,024 and 2,831 hold buffers and a run on the RTL before the last change
-  to the capping limiters took 1,778 and 3,635. No repeated run on one RTL
-  was made, so the spread is not known.
+  sizes), with a hold uncertainty of 20 ps against 50 ps for setup. The run
+  on the final RTL took 2,024 and 2,831 hold buffers, and a run on the RTL
+  before the last change to the capping limiters took 1,778 and 3,635. No
+  repeated run on one RTL was made, so the spread is not known.
 - Only the router's own DRC is checked. The platform's KLayout DRC was left
   out of `make pnr` because a trial on the small build got through 11 of its
-  272 rules in 12 minutes. No LVS was run, and the RAM macros are the platform's abstract fake RAMs,
-  which stand in the GDS as empty cells.
+  272 rules in 12 minutes. No LVS was run, and the RAM macros are the
+  platform's abstract fake RAMs, which stand in the GDS as empty cells.
 - The flow's own timer loads the fast-corner library of a later release
   beside the slow one and passes by the arcs that only the former has, so
   `make pnr` times each corner alone in OpenSTA, which agreed with the flow on
   hold and within 5 ps on setup.
-- The top-level harness is built with Verilator rather than the team
-  simulator, which ran the whole design 8 to 13 times slower
-  ([tools/README.rst](tools/README.rst)). The unit testbenches still use the
-  team simulator.
-- CI runs `make lint test elab mutants` and leaves out `make coverage` and
-  `make formal`, which the requirements add once every unit runs at the top
-  level. A full coverage run took about two hours on a shared machine and
-  `make formal` 506 s, so the two would take CI far past its half-hour aim.
-- In a fresh clone the test and mutant runners have no earlier run times, so
-  they start in list order and a long test or mutant can end last. The mutant
-  copies hit the compiler cache only when the build folder is inside the tree
-  (the default `build/`).
+- Every test model of `make test` and `make mutants` is built with Verilator
+  and carries coverage counts, which makes the tests about 1.8 times slower
+  than plain models. The team simulator ran the whole design 8 to 13 times
+  slower than Verilator and writes no coverage counts
+  ([tools/README.rst](tools/README.rst)), so it runs only the proof
+  testbenches and the gate-level test.
+- The builds of a fresh clone are ordered by the build and test times kept in
+  `dv/tests/durations.tsv`, which were taken on a loaded machine. The 16-site
+  spectrum chain is the longest build. The mutant copies hit the compiler
+  cache only when the build folder is inside the tree (the default `build/`).
 - The detection reference takes the design's own bin results as input,
   because power words cannot be predicted bit-exactly, so detection is checked
-  only as its reaction to those results. The harness checks the reference
-  model's buckets against their depth every cycle, and the design's own
-  credits only through the assertion in the bucket.
-- A bin disabled by one apply and enabled again by the next, with only invalid
-  blocks between them, keeps its old average and flag instead of restarting.
-  The specification states this rule, which is narrower than restarting on
-  every change of word or enable.
+  only as its reaction to those results. It takes the word in force from the
+  results too, and checks it against the committed word only for bins that no
+  sweep has held since reset. The harness checks the reference model's
+  buckets against their depth every cycle, and the design's own credits only
+  through the assertion in the bucket and the bucket proof.
+- After an apply that changes a bin's word or `ENABLE`, the old flag and
+  average stay visible until the first round of the new settings, about one
+  block later, and the site flag keeps selecting the tight damping set until
+  then.
 - The magnitude engine loses accuracy for words below about 0.005 of the
   output rate, under the passband. A bin at word 0 with equal states reads a
   small power rather than -32,768.
@@ -349,14 +359,26 @@ the figures and what no test reaches.
 - The snapshot bound of the specification (every copy of a round ends within
   209 edges of its set events at 16 sites of 16 bins, 12 edges before the next
   round can move an average) is derived by reasoning and checked by
-  assertions in every run. No test reaches it. `log_snapshot_bound` loads a
-  few of the other sources, and no shipped build has 16 sites of 16 bins.
-- The budget proof of the allocator runs at 2 cores. At 4 cores its induction
-  was still undecided after 16 minutes with one solver and 19 with another.
-  No proof covers the event log or the spectrum path, which are checked by
+  assertions in every run. `log_snapshot_bound` drives every event source and
+  places the arbiter pointer behind the set events, and reaches 118 of 145
+  edges at 16 sites of 8 bins. Its first term cannot be reached, because the
+  clear-event sources of the sites that set in a round cannot hold an event
+  in that round. No shipped build has 16 sites of 16 bins.
+- A transfer due to complete in the first cycle of reset completes there,
+  because the APB outputs are registered, and a write completed there leaves
+  no trace. The specification states this. The test cannot observe the edge
+  at which a write held over the release takes effect, nor tell a write
+  judged in cycle 0 from one judged in cycle 1.
+- The budget proof of the allocator runs at 2 cores. At 4 cores, with helper
+  invariants on the search pipeline and the lane sums, the induction stayed
+  undecided at depths 2 and 3 with bitwuzla, yices and boolector (10 to 15
+  minutes each), and abc pdr proved 26 of 53 assertions in 25 minutes. No
+  proof covers the event log or the spectrum path, which are checked by
   assertions in simulation.
-- The bucket proof feeds one core's buckets from a copy of the damping unit's
-  preparation registers in its wrapper, not from wk_damp itself.
+- The bucket proof runs on wk_damp at 4 cores and 1 site. The unit's own two
+  assertions (pulses left while armed, and the tight state following the
+  flags) run in simulation only, because the proof's front end does not read
+  them.
 - Mutant m027 is proved equivalent only while the sweep settings hold during a
   sweep, which the detection region enforces by refusing the writes and
   `a_sweep_cfg_hold` in wk_pcu checks in simulation. The proof's helper
@@ -368,31 +390,26 @@ the figures and what no test reaches.
   answer every command before the sequencers are enabled.
 - The reference model cannot see the end of an allocation pass whose results
   equal the last one, and accepts either value until a read or an interrupt
-  shows it. `droop_random` never enables the sequencers.
+  shows it. In `droop_random` the domains spend much of the run in fault,
+  because faults are cleared only by random register writes.
 - Mutants m011 to m014 of the first release left the table because the split
   of the register file removed their lines, and two drawn in their place (an
   enumeration constant changed to a duplicate) did not build and left it too.
-  Generated constant tables are not drawn from. m002 and m018 are waived as
-  equivalent by reasoning, and m001 and m027 are proved equivalent. The top-level mutants
-  run on the one-site build to save time. Each mutant copy is built as the
-  unchanged tree was, so that only the model file its change touches is
-  compiled again and the rest comes from the compiler cache.
+  Generated constant tables are not drawn from. m002 is waived as equivalent
+  by reasoning, and m001 and m027 are proved equivalent. m018, waived as
+  equivalent at the ports, is now caught by an assertion inside the extra
+  site instance that it adds. The top-level mutants run on the one-site build
+  to save time.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
-- The coverage figures come from the 174 passing tests of the list before
-  the detection floor, its assertions and the event-log, sweep and loop tests
-  added with it. A full run took about two hours on a shared machine (17
-  builds at -O0 and tests 15 to 35 times slower than in `make test`), far past
-  the half-hour aim, and was not repeated on the final tree. Eleven of the 26
-  points missed cannot be reached and are left in the figures.
-  Verilator merges the instances of a module, so a line reached at one site,
-  domain or core counts for all of them.
-- The cover point of a first droop while the same domain's voltage command is
-  offered and not accepted is never hit, so `make coverage` fails. The refused-write cover point counts
-  every kind of refusal together. Uncovered lines include the limiter's
-  anti-windup clamps, `RES_BIN_FLAGS` reads, `LOG_DROP` at its ceiling and a
-  snapshot release that wraps.
+- Verilator merges the instances of a module in its coverage counts, so a
+  line reached at one site, domain or core counts for all of them. The
+  refused-write cover point counts every kind of refusal together. Five
+  points that look reachable are not hit: a lane grant at its saturation bit,
+  a DVFS timeout counter at its ceiling, an access in the snapshot window past
+  the last slot word, a write to the `LOG_NO_SNAPSHOT` count and the
+  stuck-sample count at its ceiling.
 - The equivalence proofs take every x of the RTL as don't-care. The RTL reads
   past the end of a few arrays whose size is not a power of two (in wk_decim,
   wk_sweep, wk_telem_period and wk_snapshot), where the netlist may hold any
@@ -401,11 +418,10 @@ the figures and what no test reaches.
 - The equivalence proofs compare registers freely and one way, and see the
   RAM macros only at their pins. The checker makes no clock-crossing check, so
   the thermal trip synchronizer is not judged by it. Two deliberately broken
-  copies of the reduced netlist (one gate changed, and a throttle output tied
-  low, neither kept) each ended without an answer after 850 s to 1,200 s
-  rather than with a counterexample. `make equiv` counts that as a failure,
-  but the checker names no fault to debug from. `make equiv-routed` needs
-  `make pnr` to have run with the same BUILD.
+  copies of the whole reduced netlist ended without an answer after 850 s to
+  1,200 s, while one gate changed in a copy of wk_droop's netlist ended with a
+  counterexample (see Sign-off checks). `make equiv-routed` needs `make pnr`
+  to have run with the same BUILD.
 - The flat netlist of `make synth` is not proved whole. The proof of
   wk_goertzel alone took 633 s on one thread and 6.3 GB.
 - `make equiv` proves the routed netlist of one size only, cores4_sites1_bins2
@@ -415,13 +431,8 @@ the figures and what no test reaches.
   through reset, and covers reset, ten register reads and the first-droop
   path. DVFS commands, the spectrum path, allocation, capping, damping pulses
   and the event log run at gate level in no test.
-- The harness's grant check accepts the previous pass's grants up to 1,001
-  cycles after the strobe, one cycle looser than the specification's 1,000.
-  It and the per-pass allocation comparison take the budget from the capping
-  model, so an error shared by that model and the design would pass them.
-- `log_snapshot_bound` and `log_order` drive sensor faults, stray responses
-  and thermal and limit events, but no escalation or DVFS fault, and do not
-  place the arbiter pointer, so the first term of the snapshot bound is not
-  approached (the highest copy end reached is 69 of 145 edges at 16 sites).
+- The harness's grant check and the per-pass allocation comparison take the
+  budget from the capping model, so an error shared by that model and the
+  design would pass them.
 - The planted faults that show each proof and its simulation check can fail
-  were run by hand, not by a make target.
+  were run by hand on copies, not by a make target.
