@@ -612,12 +612,11 @@ reads the count from there.
 Figures
 ~~~~~~~
 
-These figures were measured on commit 378c08d. ``make test JOBS=4`` built
-every model from an empty build folder, with the shared compiler cache, and
-ran the 213 tests of the list in 925 s on the shared machine, with other jobs
-running beside it. ``make coverage`` then merged and reported them in 7 s.
-212 tests passed and ``tb_spectrum.13`` failed as a known issue, so its data
-is left out.
+These figures were measured on commit 85774d9 by ``.ci/run`` from a fresh
+clone on 8 cores. ``make test`` built every model with an empty compiler cache
+and ran the 227 tests of the list in 817 s, and ``make coverage`` then merged
+and reported them. 226 tests passed and ``tb_spectrum.13`` failed as a known
+issue, so its data is left out.
 
 .. list-table::
    :header-rows: 1
@@ -629,7 +628,7 @@ is left out.
      - 47/47 (100.0%)
      - 71/72 (98.6%)
    * - cap
-     - 27/27 (100.0%)
+     - 31/31 (100.0%)
      - 54/54 (100.0%)
    * - damp
      - 22/22 (100.0%)
@@ -647,7 +646,7 @@ is left out.
      - 102/102 (100.0%)
      - 144/144 (100.0%)
    * - regs
-     - 408/409 (99.8%)
+     - 409/409 (100.0%)
      - 326/327 (99.7%)
    * - resdet
      - 43/43 (100.0%)
@@ -662,11 +661,11 @@ is left out.
      - 4/4 (100.0%)
      - 8/8 (100.0%)
    * - Total
-     - 801/802 (99.9%)
+     - 806/806 (100.0%)
      - 902/906 (99.6%)
 
 Every unit meets the 90% of the requirement, and all 52 cover points were
-hit, so ``make coverage`` passes. These five points were missed:
+hit, so ``make coverage`` passes. These four branch points were missed:
 
 .. list-table::
    :header-rows: 1
@@ -679,8 +678,6 @@ hit, so ``make coverage`` passes. These five points were missed:
      - A sequencer timeout counter held at its ceiling
    * - ``wk_regs_log`` line 132, untaken arm
      - An access in the snapshot window past the last slot word
-   * - ``wk_regs_log`` line 337
-     - A write to the ``LOG_NO_SNAPSHOT`` count
    * - ``wk_sense_site`` line 173, taken arm
      - The stuck-sample count held at its ceiling
 

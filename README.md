@@ -107,9 +107,8 @@ describes the options and plant models.
 
 Figures from the default build unless a row says otherwise, measured on the
 final RTL of release 1.0, with the make target that measured each. The tests,
-mutants, coverage and proofs are from one run of `.ci/run` on 8 cores. The
-machine also ran layout and synthesis during parts of the runs, so their times
-are longer than on a machine of their own.
+mutants, coverage and proofs are from one run of `.ci/run` on 8 cores, on
+commit 85774d9.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -125,10 +124,10 @@ are longer than on a machine of their own.
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 227 tests: 226 passed and `tb_spectrum.13` failed as a known issue, built and run with coverage counts in 1,459 s | `make test` |
+| Unit and top-level tests | all pass | 227 tests: 226 passed and `tb_spectrum.13` failed as a known issue, built and run with coverage counts in 817 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent (m001, and m027 under held sweep settings), 1 waived as equivalent (m002), in 385 s | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent (m001, and m027 under held sweep settings), 1 waived as equivalent (m002), in 306 s | `make mutants` |
 | Size at the slow corner | none given | 439,949 cells (93,329 registers), 60,917.3 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +91.4 ps by the synthesis tool's own timer, in the timebase's timestamp counter; +680.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 25 paths from flip-flops into the RAM macros' address, write data, chip enable and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
@@ -141,14 +140,14 @@ are longer than on a machine of their own.
 | Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 431,390 cells in 12 netlists, all equivalent in 910 s on one thread (wk_goertzel 215,640 cells in 633 s) | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 124 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (806 of 806, Verilator counting a block of statements as one point) and 99.6% of branch points (902 of 906) over the 225 tests that passed, every unit at or above 97.1% of branches; 52 of 52 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (806 of 806, Verilator counting a block of statements as one point) and 99.6% of branch points (902 of 906) over the 226 tests that passed, every unit at or above 97.1% of branches; 52 of 52 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 551 s on two job slots beside the tests | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 291 s on two job slots beside the tests | `make formal` |
 
-`.ci/run` (`make lint test elab mutants coverage formal`) ran from a fresh clone with an empty HOME in 31 min 9 s on 8 cores shared with the layout and synthesis runs, against the half-hour aim.
+`.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh clone with an empty HOME in 19 min 5 s on 8 cores, against the half-hour aim.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 the final RTL. The tool builds for 1,950 ps and its timer checks the
@@ -405,11 +404,11 @@ or hang.
   log's holding registers cost about 64 flops per source.
 - Verilator merges the instances of a module in its coverage counts, so a
   line reached at one site, domain or core counts for all of them. The
-  refused-write cover point counts every kind of refusal together. Five
-  points that look reachable are not hit: a lane grant at its saturation bit,
-  a DVFS timeout counter at its ceiling, an access in the snapshot window past
-  the last slot word, a write to the `LOG_NO_SNAPSHOT` count and the
-  stuck-sample count at its ceiling.
+  refused-write cover point counts every kind of refusal together. Four
+  branch points that look reachable are not hit: a lane grant at its
+  saturation bit, a DVFS timeout counter at its ceiling, an access in the
+  snapshot window past the last slot word and the stuck-sample count at its
+  ceiling.
 - The equivalence proofs take every x of the RTL as don't-care. The RTL reads
   past the end of a few arrays whose size is not a power of two (in wk_decim,
   wk_sweep, wk_telem_period and wk_snapshot), where the netlist may hold any
