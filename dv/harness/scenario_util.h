@@ -147,16 +147,19 @@ inline void bring_up(Context& ctx, const Bringup& b) {
 
 inline std::vector<int> all_levels(int level) { return std::vector<int>(kNumDomains, level); }
 
-// Complete an APB write exactly at the edge that ends DUT cycle `when`
-inline ApbResult write_at(Context& ctx, int64_t when, uint16_t addr, uint32_t data) {
+// Start an APB transfer so that its setup phase is DUT cycle `when - 1`, and
+// fail unless it completes at the edge that ends DUT cycle `done_cycle`
+inline ApbResult access_at(Context& ctx, int64_t when, int64_t done_cycle, bool write, uint16_t addr,
+                           uint32_t data = 0) {
+  const char* kind = write ? "write" : "read";
   while (ctx.dut_cycle() < when - 2) ctx.step();
   if (ctx.dut_cycle() != when - 2 || ctx.apb.busy()) {
-    ctx.fail("cannot place a write at DUT cycle %lld", static_cast<long long>(when));
+    ctx.fail("cannot place a %s at DUT cycle %lld", kind, static_cast<long long>(when));
   }
   ApbResult out;
   bool done = false;
   ApbOp op;
-  op.write = true;
+  op.write = write;
   op.addr = addr;
   op.data = data;
   op.done = [&](const ApbResult& result) {
@@ -165,11 +168,16 @@ inline ApbResult write_at(Context& ctx, int64_t when, uint16_t addr, uint32_t da
   };
   ctx.apb.push(op);
   while (!done) ctx.step();
-  if (out.dut_cycle != when) {
-    ctx.fail("write meant for DUT cycle %lld completed in %lld", static_cast<long long>(when),
+  if (out.dut_cycle != done_cycle) {
+    ctx.fail("%s meant for DUT cycle %lld completed in %lld", kind, static_cast<long long>(when),
              static_cast<long long>(out.dut_cycle));
   }
   return out;
+}
+
+// Complete an APB write exactly at the edge that ends DUT cycle `when`
+inline ApbResult write_at(Context& ctx, int64_t when, uint16_t addr, uint32_t data) {
+  return access_at(ctx, when, when, true, addr, data);
 }
 
 // Poll a register until (value & mask) == want

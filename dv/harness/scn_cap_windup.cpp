@@ -425,23 +425,7 @@ namespace {
 
 // Place a read whose first access cycle is DUT cycle `when`; it completes one cycle later
 uint32_t read_in(Context& ctx, int64_t when, uint16_t addr) {
-  while (ctx.dut_cycle() < when - 2) ctx.step();
-  if (ctx.dut_cycle() != when - 2 || ctx.apb.busy())
-    ctx.fail("cannot place a read at DUT cycle %lld", static_cast<long long>(when));
-  ApbResult out;
-  bool done = false;
-  ApbOp op;
-  op.addr = addr;
-  op.done = [&](const ApbResult& result) {
-    out = result;
-    done = true;
-  };
-  ctx.apb.push(op);
-  while (!done) ctx.step();
-  if (out.dut_cycle != when + 1)
-    ctx.fail("read meant for DUT cycle %lld completed in %lld", static_cast<long long>(when),
-             static_cast<long long>(out.dut_cycle));
-  return out.rdata;
+  return access_at(ctx, when, when + 1, false, addr).rdata;
 }
 
 // DUT cycle of the next strobe with room to place a read in the cycle after it
