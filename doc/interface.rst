@@ -45,7 +45,8 @@ domains 1, 3, 5 and 7 have no cores. Such a domain is called empty.
 Ports
 -----
 
-Every port is synchronous to ``i_clk`` except ``i_therm_trip``. Arrays are
+Every port is synchronous to ``i_clk`` except ``i_therm_trip`` and
+``i_ldo_fault``. Arrays are
 packed, element 0 in the least significant bits.
 
 .. list-table::
@@ -107,6 +108,18 @@ packed, element 0 in the least significant bits.
      - out
      - 8
      - Clock-stretch request per domain.
+   * - ``o_ldo_regulate``
+     - out
+     - NUM_CORES
+     - LDO of the core regulates. Low is bypass.
+   * - ``o_ldo_vid``
+     - out
+     - NUM_CORES x 8
+     - LDO setpoint per core, a VID code.
+   * - ``i_ldo_fault``
+     - in
+     - NUM_CORES
+     - LDO fault per core, asynchronous, active high.
    * - ``o_vr_cmd_valid``
      - out
      - 8
@@ -201,7 +214,8 @@ There is one clock and one reset domain. While ``i_rst_n`` is low at a rising
 edge, every register of the block takes its reset value at that edge. The
 inputs are then ignored, and the following outputs are low: ``o_pready``,
 ``o_pslverr``, ``o_vr_cmd_valid``, ``o_cg_cmd_valid``, ``o_core_throttle``,
-``o_clk_stretch``, ``o_core_boost_ack``, ``o_core_grant`` and ``o_irq``. No
+``o_clk_stretch``, ``o_core_boost_ack``, ``o_core_grant``, ``o_ldo_regulate``,
+``o_ldo_vid`` and ``o_irq``. No
 port accepts a transfer while in reset, so a regulator or clock-generator
 response that arrives during reset is lost, and a command that was valid when
 reset was asserted is withdrawn.
@@ -212,7 +226,8 @@ the register map. Every sequencer starts disabled, so nothing is sent to a
 regulator or clock generator until software enables the sequencers.
 
 The thermal trip pin passes through a two-flop synchronizer. Its value is
-readable in ``THERMAL`` three cycles after it changes.
+readable in ``THERMAL`` three cycles after it changes. The LDO fault pins pass
+through synchronizers of the same kind (see `Per-core LDO control`_).
 
 APB access around reset
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -379,7 +394,9 @@ Throttle and stretch
 ~~~~~~~~~~~~~~~~~~~~
 
 ``o_core_throttle`` of core ``c`` is the larger of its domain's level and the
-core's damping pulse (level 1), which `Damping`_ defines. ``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
+core's damping pulse (level 1), which `Damping`_ defines. It is 3 after every
+edge after which the core's LDO stall bit ``Z`` is 1 (see `LDO faults`_).
+``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
 are registered and change together.
 
 Spectrum path
@@ -1437,13 +1454,17 @@ level 0), and issues the first command that applies:
 
 1. Ratio unknown: a frequency command to ``R0``.
 2. VID unknown: a voltage command to ``TV``.
-3. ``TR`` above the ratio: a frequency command to ``TR`` when the VID is at
-   least ``TV``, otherwise a voltage command to ``TV``.
+3. ``TR`` above the ratio: a frequency command to ``TR`` when the VID and the
+   domain's held VID (see `Held VID`_) are both at least ``TV``. With the VID
+   at least ``TV`` and the held VID below it, no command is issued and the
+   sequencer waits. With the VID below ``TV``, a voltage command to ``TV``.
 4. ``TR`` below the ratio: a frequency command to ``TR``.
 5. ``TR`` equal to the ratio and the VID not ``TV``: a voltage command to
    ``TV``.
 
-Voltage therefore rises before frequency and falls only after frequency. A
+Voltage therefore rises before frequency and falls only after frequency.
+Voltage commands depend on the acknowledged VID alone, never on the held
+VID. A
 target that changes during a command is taken at the next decision. A command
 is issued within four cycles after the conditions for it hold and its port's
 valid is low. After a fault is cleared, or when the sequencers are enabled,
@@ -1501,6 +1522,199 @@ has ``VID[l] <= v`` and ``RATIO[l] >= r``, or ``r <= RATIO[0]``. With a
 regulator that produces no VID below ``VID[0]``, and responders that change
 their output only on an accepted command, the rules above keep every domain's
 frequency supported by its voltage at every cycle.
+
+Per-core LDO control
+--------------------
+
+Every core has an integrated LDO between its domain rail and the core. The
+rail stays as the DVFS sequencer of the domain sets it, and each core can run
+below the rail by its own trim, the margin in VID codes by which the core is
+known to meet the domain's VF table at a lower voltage. The LDO unit places
+every core either in bypass, where the LDO's switches are fully on and the
+core sits at the rail, or in regulation at a setpoint below the rail. It also
+tells each sequencer which VID the cores of its domain are known to hold, and
+the sequencer raises the frequency only when they hold the target's VID.
+
+With ``LDO_CTRL.ENABLE`` at 0, which is its reset value, every core is in
+bypass, every held VID reads 255, and the block behaves exactly as release
+1.0 at every other port and register.
+
+Ports and settings
+~~~~~~~~~~~~~~~~~~
+
+Each core ``c`` has three ports. ``o_ldo_regulate`` is high while the LDO
+regulates and low in bypass. ``o_ldo_vid`` is the setpoint, in the same VID
+code and step as the regulator's, and it is presented in bypass too.
+``i_ldo_fault`` reports a loss of regulation or an overcurrent. It is
+asynchronous and passes through a two-flop synchronizer, so the synchronized
+value ``Y`` seen at an edge is the pin as sampled two edges earlier.
+
+The LDO settings are the global enable, ``LDO_HEADROOM`` (``HR``),
+``LDO_SWITCH`` (``SW``, cycles), ``LDO_VID_MIN`` (``F``),
+``LDO_CTRL.DROOP_LEVEL`` (``DL``), and per core ``LDO_CORE.ENABLE`` and
+``LDO_CORE.TRIM`` (``T``). They are not shadowed and take effect at the edge
+of the write. Each setting either moves a lane to bypass or lowers its
+setpoint, and every rise of a core's voltage goes through bypass, so none
+needs a commit. Set ``SW`` to at least the switch time of the LDO, the
+cycles it takes to bring the core to the rail once bypass starts, and
+``HR`` to the LDO's dropout plus the depth that a first droop reaches before
+the bypass of edge 5 takes effect.
+
+Lane rules
+~~~~~~~~~~
+
+Each core has a lane with the following state, all set by reset as shown:
+the regulate bit ``R`` (``o_ldo_regulate``, 0), the presented setpoint ``V``
+(``o_ldo_vid``, 0), the bypass count ``B`` (255), the held nominal VID ``H``
+(255), the sticky fault bit ``X`` (0) and the stall bit ``Z`` (0). At every
+rising edge outside reset, lane ``c`` of domain ``d`` computes the following
+from the values before the edge:
+
+- ``N`` is the nominal VID of domain ``d`` (see `Nominal voltage`_).
+- The setpoint is ``S = max(F, N - T)``, where ``N - T`` is 0 when ``T > N``.
+- The headroom holds when ``N - S >= HR``, that is, ``S + HR <= N``. A
+  setpoint raised by the floor thus counts its real headroom, and one above
+  ``N`` never regulates.
+- The sequencer is ready when it is running (see `Decisions`_) and its VID is
+  known.
+- The lane may regulate (``A``) when ``LDO_CTRL.ENABLE`` and
+  ``LDO_CORE.ENABLE`` of the core are 1, the headroom holds, the sequencer is
+  ready, ``X`` is 0 and ``Y`` is 0.
+- The droop allows regulation when ``DL`` is 0 or the level of domain ``d``
+  (see `Domain levels`_) is below ``DL``.
+- The switch time is served (``W``) when ``B >= SW``.
+
+The edge then updates the lane:
+
+1. ``R`` becomes 1 when ``A`` holds, the droop allows regulation, and either
+   ``R`` is 1 and ``S <= V``, or ``R`` is 0 and ``W`` holds. Otherwise ``R``
+   becomes 0.
+2. ``V`` becomes ``S``.
+3. ``B`` becomes 0 when the new ``R`` is 1, and otherwise ``B + 1``,
+   saturating at 255.
+4. ``H`` becomes ``N`` when the new ``R`` is 1. Otherwise it becomes 255 when
+   ``W`` holds and ``min(H, N)`` when it does not.
+5. ``X`` becomes 1 when ``Y`` is 1, and 0 when software clears it by a write
+   of 1 to its bit in ``LDO_FAULT`` while ``Y`` is 0. The edge at which ``X``
+   goes from 0 to 1 is called the fault edge of the core.
+6. ``Z`` becomes 1 at a fault edge and stays 1 while ``W`` does not hold. It
+   becomes 0 at the first edge at which ``W`` holds, fault edge or not.
+
+A regulating lane whose setpoint falls therefore keeps regulating and takes
+the new setpoint at the same edge. A regulating lane whose setpoint rises,
+because the rail rose or the trim fell, goes to bypass with the new setpoint
+presented, and it regulates again at the first edge at which the bypass has
+lasted ``SW`` cycles and ``A`` and the droop allow it. Every bypass, whatever
+its cause, lasts at least ``SW`` cycles, so entering regulation only ever
+lowers a core from the rail. A lane that leaves regulation at edge ``k`` can
+regulate again at edge ``k + SW`` at the earliest. A lane out of reset has
+served its switch time.
+
+Held VID
+~~~~~~~~
+
+``H`` is the rail VID whose requirement the core is known to meet. While the
+lane regulates, ``H`` is the ``N`` from which its presented setpoint was
+made, so it follows ``N`` one edge behind, also when the setpoint is held at
+the floor. In the first ``SW`` cycles of a bypass it is the lower of its old
+value and ``N``, and afterwards it is 255, which limits nothing because the
+core is at the rail.
+
+The held VID of a domain is the minimum of ``H`` over its cores, and 255 for
+an empty domain. ``LDO_HELD_VID`` shows it. The sequencer of the domain uses
+it in decision 3 only (see `Decisions`_).
+
+A rise of a domain's level thus runs in this order: the voltage command, its
+response, ``N`` up, the lanes whose setpoint rose into bypass for ``SW``
+cycles while the sequencer waits, the frequency command, and the lanes back
+into regulation at their new setpoints. A fall runs: the frequency command,
+the voltage command issued, ``N`` and every setpoint down at once, and the
+rail down.
+
+Droop bypass
+~~~~~~~~~~~~
+
+``o_ldo_regulate`` is registered at edge 5 of the first-droop path (see
+`Pipeline`_) from the same domain level as ``o_core_throttle``. When a
+sensor sample crosses a threshold and the domain level reaches ``DL``, every
+regulating core of the domain is in bypass after the same edge as its
+throttle, at most five edges after the sampling edge. The lane regulates
+again once the domain level is below ``DL`` and the bypass has lasted ``SW``
+cycles.
+
+LDO faults
+~~~~~~~~~~
+
+At the fault edge of core ``c`` its lane goes to bypass, its bit in
+``LDO_FAULT`` reads 1, ``IRQ_STATUS.LDO_FAULT`` is set, and the core joins
+the pending mask of the LDO event source. The bit stays set, and the lane in
+bypass, until software writes 1 to it while ``Y`` is 0. A clear while ``Y``
+is 1 has no effect and raises no new event. A fault pin that stays high
+therefore raises one event, and a new fault edge needs a clear first.
+
+While ``Z`` is 1 after an edge, the throttle of the core is 3 after that
+edge (see `Throttle and stretch`_), so the core is stalled from its fault
+edge until its bypass has lasted ``SW`` cycles. A fault that arrives while
+the lane has served its switch time in bypass stalls nothing.
+
+At every edge, the lowest core in the pending mask is loaded into the holding
+register of the LDO event source when that register is empty or the arbiter
+takes it at that edge, and the core leaves the mask. Cores with a fault edge
+at that edge join the mask after the choice, so a fault enters the holding
+register one edge after its fault edge at the earliest. No LDO event is lost
+at the holding register, and several cores that fault at one edge are logged
+in core order. An event can still be dropped at a full log, as any other.
+
+Per-core voltage invariant
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Beside the domain rule of `The frequency-voltage invariant`_, the block keeps
+each core's voltage sufficient for its domain's ratio. A core at voltage
+``U`` with trim in force ``t`` supports the domain's present ratio when
+``U + t`` supports it. The trim in force is as follows:
+
+- while the lane regulates, the trim from which its presented setpoint was
+  made, that is, ``T`` as it was before the edge that set ``V``;
+- in the first ``SW`` cycles of a bypass, the trim in force in the last cycle
+  in which the lane regulated. This is the smaller trim after a decrease that
+  did not move a setpoint held at the floor;
+- otherwise 0.
+
+The rule holds for an LDO that regulates at ``o_ldo_vid`` while
+``o_ldo_regulate`` is high, reaches the rail within ``SW`` cycles of entering
+bypass, needs the rail at least its dropout above its setpoint, and moves its
+regulated output at a slew of its own. The only exemption is a core with a
+fault, from the edge at which its pin rises until its bypass has lasted
+``SW`` cycles, during which it is stalled.
+
+The telemetry unit keeps estimating each core's current at the rail's
+voltage. While cores regulate it therefore overestimates their power by up
+to the share of their trim, which keeps capping on the safe side.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Fault edge and a write of 1 to the same ``LDO_FAULT`` bit in one cycle
+     - The bit sets. ``Y`` is 1, so the clear has no effect.
+   * - Setpoint fall and a droop at one edge
+     - The lane goes to bypass with the new setpoint presented.
+   * - Setpoint rise during a bypass
+     - The bypass goes on as before, and the lane regulates at the setpoint
+       presented when it next enters regulation.
+   * - Trim or enable written at an edge at which the lane enters regulation
+     - The lane decides at that edge with the old value, and from the next
+       edge with the new one.
+   * - Several fault edges at one edge
+     - Each core joins the pending mask, and each is logged in core order,
+       one per cycle at most, as the holding register frees.
+   * - ``LDO_SWITCH`` written during a bypass
+     - ``W`` is judged against the new value from the next edge on. The count
+       ``B`` is not restarted.
 
 Event log and snapshots
 -----------------------
@@ -1577,10 +1791,17 @@ timestamp of the cycle that this edge ends.
      - [7:0] hot domains, [8] trip, as they are after the change
      - the edge that ends the cycle of the thermal event (see
        `Temperature and trip`_)
+   * - ``3S + 20``
+     - 10 ``LDO_FAULT``
+     - core
+     - 0
+     - the edge that loads the core from the pending mask (see
+       `LDO faults`_)
 
-There are ``NUM_SOURCES = 3S + 20`` sources. Interrupt status bits of the
+There are ``NUM_SOURCES = 3S + 21`` sources. Interrupt status bits of the
 same events are set at the same edges, except ``DVFS_FAULT``, which is set one
-edge before its log event enters.
+edge before its log event enters, and ``LDO_FAULT``, which is set at the fault
+edge.
 
 Entry format
 ~~~~~~~~~~~~
@@ -1599,7 +1820,7 @@ bits [63:32].
      - as in the source table
    * - [23:16]
      - ``INDEX``
-     - site or domain
+     - site, domain or core
    * - [31:24]
      - ``TYPE``
      - event type, never 0 in an entry
@@ -1869,6 +2090,9 @@ Interrupts
    * - 10
      - ``NO_SNAPSHOT``
      - a ``RES_SET`` entry enters the log without a snapshot
+   * - 11
+     - ``LDO_FAULT``
+     - the fault edge of a core (see `LDO faults`_)
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -1940,7 +2164,7 @@ Requests that meet
 Register map
 ~~~~~~~~~~~~
 
-Address bits [15:12] select a region. Regions 0xB to 0xF are reserved.
+Address bits [15:12] select a region. Regions 0xC to 0xF are reserved.
 
 Global region, 0x0000
 ^^^^^^^^^^^^^^^^^^^^^
@@ -1960,15 +2184,15 @@ Global region, 0x0000
      - ``BUILD``
      - RO
      - [7:0] NUM_CORES, [15:8] NUM_SITES, [23:16] NUM_BINS;
-       [27:24] ``MINOR`` 0; [31:28] ``MAJOR`` 1
+       [27:24] ``MINOR`` 1; [31:28] ``MAJOR`` 1
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
-     - [10:0] as above, 0
+     - [11:0] as above, 0
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
-     - [10:0], 0
+     - [11:0], 0
    * - 0x010
      - ``COMMIT``
      - CMD
@@ -1989,8 +2213,8 @@ Global region, 0x0000
 
 ``BUILD`` tells software which design it runs on. Its lower three bytes give
 the build's sizes, and ``MAJOR`` and ``MINOR`` give the release of this
-specification that the design implements, so this release reads 0x10 in
-``BUILD[31:24]`` (release 1.0). Both are constants of the design and do not
+specification that the design implements, so this release reads 0x11 in
+``BUILD[31:24]`` (release 1.1). Both are constants of the design and do not
 depend on the build.
 
 Sense region, 0x1000
@@ -2510,13 +2734,69 @@ Event log region, 0xA000
      - [31:0] word ``a`` of the snapshot memory, for ``a < SLOTS * W``. Not
        cleared by reset.
 
+LDO region, 0xB000
+^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``LDO_CTRL``
+     - RW
+     - [0] ``ENABLE``, 0; [9:8] ``DROOP_LEVEL``, 0
+   * - 0x004
+     - ``LDO_HEADROOM``
+     - RW
+     - [7:0] VID codes, 0
+   * - 0x008
+     - ``LDO_SWITCH``
+     - RW
+     - [7:0] cycles, 0
+   * - 0x00C
+     - ``LDO_VID_MIN``
+     - RW
+     - [7:0] setpoint floor, 0
+   * - 0x010
+     - ``LDO_FAULT``
+     - W1C
+     - [31:0] sticky fault bit ``X`` of cores 0 to 31, 0. A clear has no
+       effect while the core's synchronized fault input is high.
+   * - 0x014
+     - ``LDO_FAULT_HI``
+     - W1C
+     - [31:0] the same for cores 32 to 63, 0. Mapped only at
+       ``NUM_CORES = 64``.
+   * - 0x020 + 4 d
+     - ``LDO_HELD_VID``
+     - RO
+     - [7:0] held VID of domain ``d``, 255
+   * - 0x100 + 4 c
+     - ``LDO_CORE``
+     - RW
+     - [0] ``ENABLE``, 0; [13:8] ``TRIM``, VID codes, 0
+   * - 0x200 + 4 c
+     - ``LDO_CORE_STATE``
+     - RO
+     - [7:0] ``SETPOINT`` (``V``), 0; [8] ``REGULATE`` (``R``), 0;
+       [9] ``FAULT`` (``X``), 0; [10] ``SWITCHED`` (``W``), 1;
+       [23:16] ``HELD`` (``H``), 255
+
+``LDO_CORE`` and ``LDO_CORE_STATE`` are mapped for ``c < NUM_CORES``. Every
+value of every field is legal. The state fields read the lane as it is in
+the cycle of the read, with ``SWITCHED`` judged against the present
+``LDO_SWITCH``.
+
 Outside this release
 --------------------
 
 Every unit named in this document is built and wired at the top level. The
-later work (per-core LDO control, phase-aligned clock
-stretching, budget sharing between sockets, guardband tracking and learned
-voltage-frequency curves) is not part of this release.
+later work (phase-aligned clock stretching, budget sharing between sockets,
+guardband tracking and learned voltage-frequency curves) is not part of this
+release.
 
 Unit interfaces
 ---------------
@@ -2544,9 +2824,10 @@ core, domain or level.
        ``o_cal_valid`` (registered at edge n+2), ``o_site_fault``,
        ``o_miss_set``, ``o_stuck_set``, ``o_fault_enter``
    * - ``wk_droop``
-     - ``i_site_level``, ``i_site_mask``, ``i_cfg``, ``i_damp_pulse``
+     - ``i_site_level``, ``i_site_mask``, ``i_cfg``, ``i_damp_pulse``,
+       ``i_ldo_allow``, ``i_ldo_stall``, ``i_ldo_droop_level``
      - ``o_core_throttle``, ``o_clk_stretch``, ``o_domain_level``,
-       ``o_escalate``
+       ``o_escalate``, ``o_ldo_regulate``
    * - ``wk_alloc``
      - ``i_sample``, ``i_start``, ``i_budget``, ``i_quantum``, ``i_core_min``,
        ``i_core_weight``, ``i_vf``, ``i_core_req_level``, ``i_core_boost_req``
@@ -2555,9 +2836,16 @@ core, domain or level.
        ``o_budget``, ``o_scaled``, ``o_cycles``
    * - ``wk_dvfs``
      - ``i_cfg``, ``i_vf``, ``i_vf_pending``, ``i_domain_target``,
-       ``i_fault_clear``, ``i_stray_clear``, the command and response ports
-     - the command ports, ``o_nominal_vid``, ``o_status``, ``o_active``,
-       ``o_fault_set``, ``o_stray_count``, ``o_stray_event``
+       ``i_fault_clear``, ``i_stray_clear``, ``i_held_vid``, the command and
+       response ports
+     - the command ports, ``o_nominal_vid``, ``o_ready``, ``o_status``,
+       ``o_active``, ``o_fault_set``, ``o_stray_count``, ``o_stray_event``
+   * - ``wk_ldo``
+     - ``i_cfg``, ``i_core_cfg``, ``i_nominal_vid``, ``i_ready``,
+       ``i_fault_sync``, ``i_fault_clear``, ``i_regulate``,
+       ``i_event_ready``
+     - ``o_allow``, ``o_stall``, ``o_vid``, ``o_held_vid``, ``o_status``,
+       ``o_fault``, ``o_fault_set``, ``o_event_valid``, ``o_event_core``
    * - ``wk_decim``
      - ``i_sample``, ``i_ratio``, ``i_restart``
      - ``o_strobe``, ``o_sample``
@@ -2641,3 +2929,15 @@ from them and offers them to the event log, and takes ``o_avg`` of
 ``wk_resdet`` for the snapshot copies. The DVFS fault cause is taken from the
 sequencer's status one cycle after its fault pulse, once the sequencer has
 registered it.
+
+``wk_ldo`` holds every lane's state except ``R``, which ``wk_droop``
+registers at edge 5 beside the throttle and returns as ``i_regulate``.
+``o_allow`` is the first rule of `Lane rules`_ without the droop term, and
+``wk_droop`` ands it with the droop term of the core's domain. ``o_stall`` is
+the next value of ``Z``. ``o_ready`` of ``wk_dvfs`` is the sequencer-ready
+term per domain, and ``o_held_vid`` of ``wk_ldo`` is the minimum per domain,
+formed from registers and read by the sequencer's decision. ``o_event_valid``
+and ``o_event_core`` offer the lowest pending core, and ``i_event_ready`` of
+the event log is high when the LDO source's holding register is empty or
+taken at this edge. ``o_fault_set`` is high in a cycle whose edge is a fault
+edge of some core.

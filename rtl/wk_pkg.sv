@@ -120,6 +120,7 @@ package wk_pkg;
   localparam logic [3:0] REGION_ALLOC = 4'h8;
   localparam logic [3:0] REGION_DVFS = 4'h9;
   localparam logic [3:0] REGION_LOG = 4'hA;
+  localparam logic [3:0] REGION_LDO = 4'hB;
 
   // Global region offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -134,7 +135,7 @@ package wk_pkg;
 
   // Release in BUILD[31:24]
   localparam logic [3:0] RELEASE_MAJOR = 4'd1;
-  localparam logic [3:0] RELEASE_MINOR = 4'd0;
+  localparam logic [3:0] RELEASE_MINOR = 4'd1;
 
   // Sense region offsets
   localparam int SENSE_SITE_STRIDE = 32;
@@ -192,7 +193,8 @@ package wk_pkg;
   localparam int IRQ_LOG = 8;
   localparam int IRQ_LOG_DROP = 9;
   localparam int IRQ_NO_SNAPSHOT = 10;
-  localparam int IRQ_W = 11;
+  localparam int IRQ_LDO_FAULT = 11;
+  localparam int IRQ_W = 12;
 
   // Event log entry types
   typedef enum logic [EVENT_TYPE_W-1:0] {
@@ -205,7 +207,8 @@ package wk_pkg;
     EVENT_DVFS_FAULT = 8'd6,
     EVENT_DVFS_STRAY = 8'd7,
     EVENT_LIMIT = 8'd8,
-    EVENT_THERMAL = 8'd9
+    EVENT_THERMAL = 8'd9,
+    EVENT_LDO_FAULT = 8'd10
   } event_type_e;
 
   // Event offered to the log by one source
