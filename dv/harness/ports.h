@@ -47,6 +47,11 @@ struct PortSample {
   // Clock stretch
   std::vector<bool> clk_stretch = std::vector<bool>(kNumDomains);
 
+  // LDOs
+  std::vector<bool> ldo_regulate = std::vector<bool>(kNumCores);
+  std::vector<uint8_t> ldo_vid = std::vector<uint8_t>(kNumCores);
+  std::vector<bool> ldo_fault = std::vector<bool>(kNumCores);
+
   // Regulator ports
   std::vector<bool> vr_cmd_valid = std::vector<bool>(kNumDomains);
   std::vector<uint8_t> vr_cmd_vid = std::vector<uint8_t>(kNumDomains);
