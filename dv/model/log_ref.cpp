@@ -161,6 +161,18 @@ uint16_t LogRef::edge(uint64_t cycle, const std::vector<Event>& events, bool pop
   return irq;
 }
 
+bool LogRef::free_at_edge(int source, bool pop) const {
+  if (!holding_[source]) return true;
+
+  // The arbiter runs only when the move register empties at this edge
+  if (move_ && pop) return false;
+  for (int n = 0; n < kSources; ++n) {
+    const int k = (arbiter_ + n) % kSources;
+    if (holding_[k]) return k == source;
+  }
+  return false;
+}
+
 void LogRef::note(const std::string& text) {
   if (rule_breaks_++ == 0) first_break_ = text;
   if (messages_.size() < 20) messages_.push_back(text);

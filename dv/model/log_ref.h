@@ -16,7 +16,7 @@ namespace wk {
 // The event log from "Event log and snapshots", one edge at a time
 class LogRef {
  public:
-  static constexpr int kSources = 3 * kNumSites + 20;
+  static constexpr int kSources = 3 * kNumSites + 21;
   static constexpr int kDepth = 128;
   static constexpr int kWords = 256;
   static constexpr int kSlotWords = (kNumBins + 1) / 2;
@@ -32,6 +32,7 @@ class LogRef {
   static int source_stray() { return 3 * kNumSites + 17; }
   static int source_limit() { return 3 * kNumSites + 18; }
   static int source_thermal() { return 3 * kNumSites + 19; }
+  static int source_ldo() { return 3 * kNumSites + 20; }
 
   struct Event {
     int source = 0;
@@ -77,6 +78,9 @@ class LogRef {
   }
   // Full holding register of a source, and drops that the next edge counts
   bool held(int source) const { return holding_[source].has_value(); }
+  // Holding register of a source empty before the next edge or taken by the arbiter at it, with
+  // `pop` whether that edge captures a LOG_DATA_LO read
+  bool free_at_edge(int source, bool pop) const;
   uint32_t drops_pending() const { return drops_waiting_; }
 
   // Registers of the log region

@@ -13,7 +13,7 @@ namespace {
 
 constexpr int kMaxMessages = 20;
 constexpr uint32_t kReleaseMajor = 1;
-constexpr uint32_t kReleaseMinor = 0;
+constexpr uint32_t kReleaseMinor = 1;
 constexpr uint32_t kCountMax = 65535;
 constexpr uint64_t kPeriod = 4000;
 constexpr uint64_t kPassBound = 1000;
@@ -27,7 +27,7 @@ constexpr uint8_t kIrqDroopEscalate = 1u << 2;
 constexpr uint8_t kIrqPeriod = 1u << 3;
 constexpr uint16_t kIrqThermal = 1u << 6;
 constexpr uint16_t kIrqLimit = 1u << 7;
-constexpr uint16_t kIrqMask = 0x7FF;
+constexpr uint16_t kIrqMask = 0xFFF;
 constexpr uint16_t kIrqResonance = 1u << 4;
 constexpr uint16_t kIrqSweepDone = 1u << 5;
 
@@ -78,6 +78,7 @@ int32_t Model::site_trip(int site, int comparator) const {
 }
 
 int Model::expected_throttle(int core) const {
+  if (ldo_.stalled(core)) return 3;
   return std::max(throttle_out_[core_domain(core)], damp_.pulse(core) ? 1 : 0);
 }
 
@@ -135,6 +136,7 @@ void Model::reset_state() {
   resdet_.reset();
   damp_.reset();
   log_.reset();
+  ldo_.reset();
   result_in_ = ResultInputs();
   held_current_.assign(kNumCores, 0);
   loop_limit_now_ = loop_thermal_now_ = false;
@@ -364,6 +366,19 @@ void Model::compare_outputs(const PortSample& s) {
     }
   }
 
+  // LDO regulate and setpoint
+  if (has_ldo_) {
+    for (int core = 0; core < kNumCores; ++core) {
+      if (s.ldo_regulate[core] != ldo_.regulating(core) || s.ldo_vid[core] != ldo_.setpoint(core)) {
+        error(s.cycle, "core " + std::to_string(core) + " LDO regulate " + std::to_string(s.ldo_regulate[core]) +
+                           " VID " + std::to_string(s.ldo_vid[core]) + ", expected regulate " +
+                           std::to_string(ldo_.regulating(core)) + " VID " + std::to_string(ldo_.setpoint(core)) +
+                           " (domain " + std::to_string(core_domain(core)) + ")");
+        break;
+      }
+    }
+  }
+
   // APB response
   if (s.pready != pready_out_ || (pready_out_ && s.pslverr != pslverr_out_)) {
     error(s.cycle, "pready " + std::to_string(s.pready) + " pslverr " + std::to_string(s.pslverr) +
@@ -426,8 +441,14 @@ void Model::step(const PortSample& s) {
   limit_due_binding_ = limit_changed_binding_;
   limit_changed_ = false;
 
+  // Find the units of the build before the first step
+  if (!loop_bound_) bind_loop();
+
   // APB response from the state before the edge
   step_apb(s);
+
+  // LDO lanes from the levels, nominal VIDs and settings before the edge
+  step_ldo(s);
 
   // Pipeline and domain levels use the state before the edge
   step_domains();
@@ -762,8 +783,13 @@ Model::Decision Model::decide(int d, uint8_t target) const {
     out.port = kVoltage;
     out.code = tv;
   } else if (tr > q.ratio) {
-    out.port = q.vid >= tv ? kFrequency : kVoltage;
-    out.code = q.vid >= tv ? tr : tv;
+    // The cores must hold the target VID too before the frequency rises
+    if (q.vid >= tv && ldo_.held_vid(d) < tv) {
+      out.valid = false;
+    } else {
+      out.port = q.vid >= tv ? kFrequency : kVoltage;
+      out.code = q.vid >= tv ? tr : tv;
+    }
   } else if (tr < q.ratio) {
     out.port = kFrequency;
     out.code = tr;
@@ -774,6 +800,28 @@ Model::Decision Model::decide(int d, uint8_t target) const {
     out.valid = false;
   }
   return out;
+}
+
+bool Model::vid_supports(int vid, int ratio) const {
+  if (ratio <= vf_active_[0].ratio) return true;
+  for (const VfEntry& e : vf_active_)
+    if (e.vid <= vid && e.ratio >= ratio) return true;
+  return false;
+}
+
+// LDO lanes: a write of this edge clears a fault bit here, every other setting after the edge
+void Model::step_ldo(const PortSample& s) {
+  LdoRef::Inputs in;
+  for (int d = 0; d < kNumDomains; ++d) {
+    in.nominal[d] = nominal_vid(d);
+    in.ready[d] = sequencer_ready(d);
+    in.level[d] = domains_[d].level;
+  }
+  for (int core = 0; core < kNumCores; ++core) in.pin[core] = s.ldo_fault[core];
+  if (write_now_ && (apb_address_ >> 12) == 0xB) LdoRef::clear_bits(apb_address_ & 0xFFF, apb_data_, &in.clear);
+  in.event_ready = !has_log_ || log_.free_at_edge(LogRef::source_ldo(), log_pop_now_);
+  ldo_.edge(in);
+  if (ldo_.any_fault_edge()) irq_events_ |= LdoRef::kIrqFault;
 }
 
 // When a command becomes due, note the edge for the issue bound
@@ -823,6 +871,7 @@ void Model::bind_loop() {
   has_resdet_ = result_probe_.bind();
   has_damp_ = damp_probe_.bind("u_damp.o_damp_pulse");
   has_log_ = log_probe_.bind("u_regs.u_log.o_read_wait");
+  has_ldo_ = ldo_probe_.bind("o_ldo_regulate");
 }
 
 uint8_t Model::tight_domains() const {
@@ -879,6 +928,8 @@ void Model::step_loop(const PortSample& s) {
     if (stray_events_) events.push_back({LogRef::source_stray(), 7, 0, 0});
     if (loop_limit_now_) events.push_back({LogRef::source_limit(), 8, 0, loop_binding_});
     if (loop_thermal_now_) events.push_back({LogRef::source_thermal(), 9, 0, loop_thermal_data_});
+    if (ldo_.event_core() >= 0)
+      events.push_back({LogRef::source_ldo(), LdoRef::kEventType, uint8_t(ldo_.event_core()), 0});
     log_irq = log_.edge(timestamp_, events, log_pop_now_,
                         [&averages](int site, int bin) { return averages[site * kNumBins + bin]; });
     for (const std::string& text : log_.take_messages()) error(s.cycle, "log: " + text);
@@ -1054,6 +1105,8 @@ bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const 
       return !damp_.write_legal(offset);
     case 0xA:
       return !log_.write_legal(offset, data);
+    case 0xB:
+      return !ldo_.write_legal(offset);
     case 0x9:
       if (offset == 0x004 || (offset >= 0x020 && offset < 0x040)) return true;
       if (offset >= 0x100 || offset == 0x01C) {
@@ -1144,6 +1197,9 @@ void Model::apply_write(uint16_t address, uint32_t data) {
       break;
     case 0xA:
       log_.write(offset, data);
+      break;
+    case 0xB:
+      ldo_.write(offset, data);
       break;
     case 0x9:
       if (offset == 0x000) dvfs_enable_ = data & 1;
@@ -1350,6 +1406,10 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
 
     case 0xA:
       if (has_log_ && log_.mapped(offset)) return log_.read(offset, mask);
+      break;
+
+    case 0xB:
+      if (ldo_.mapped(offset)) return ldo_.read(offset);
       break;
 
     case 0x9:

@@ -9,6 +9,8 @@
 #include "alloc_ref.h"
 #include "cap_ref.h"
 #include "damp_ref.h"
+#include "dut_probe.h"
+#include "ldo_ref.h"
 #include "log_ref.h"
 #include "resdet_ref.h"
 #include "spectrum_regs.h"
@@ -69,6 +71,27 @@ class Model {
   bool dvfs_fault(int domain) const { return dvfs_[domain].fault; }
   bool command_outstanding(int domain) const { return outstanding(domain); }
   uint32_t commands_seen() const { return commands_seen_; }
+  // Sequencer running with its VID known, as the LDO lanes take it
+  bool sequencer_ready(int domain) const { return running(domain) && dvfs_[domain].vid_known; }
+  // A VID supports a ratio under the active VF table
+  bool vid_supports(int vid, int ratio) const;
+
+  // Per-core LDO lanes, each value as it is in the cycle after the last edge
+  const LdoRef& ldo() const { return ldo_; }
+  bool regulating(int core) const { return ldo_.regulating(core); }
+  int setpoint(int core) const { return ldo_.setpoint(core); }
+  bool ldo_stalled(int core) const { return ldo_.stalled(core); }
+  bool ldo_fault(int core) const { return ldo_.fault(core); }
+  bool switch_served(int core) const { return ldo_.switch_served(core); }
+  int core_held_vid(int core) const { return ldo_.held(core); }
+  int held_vid(int domain) const { return ldo_.held_vid(domain); }
+  // Trim in force of the per-core voltage invariant: a core at VID u is sufficient when u plus
+  // this trim supports its domain's present ratio
+  int trim_in_force(int core) const { return ldo_.trim_in_force(core); }
+  // The invariant's exemption, from the edge that samples the fault pin rising until the stall ends
+  bool ldo_exempt(int core) const { return ldo_.exempt(core); }
+  // The build has the LDO ports, so the model compares them
+  bool has_ldo() const { return has_ldo_; }
 
   // Registers and bookkeeping
   bool read_prediction(uint16_t address, uint32_t* value) const;
@@ -205,6 +228,7 @@ class Model {
   void step_domains();
   void step_dvfs(const PortSample& s);
   void step_readiness();
+  void step_ldo(const PortSample& s);
   void step_power(const PortSample& s);
   void step_loop(const PortSample& s);
   void finish_loop();
@@ -313,6 +337,9 @@ class Model {
   ResultInputs result_in_;
   DutProbe damp_probe_;
   DutProbe log_probe_;
+  DutProbe ldo_probe_;
+  bool has_ldo_ = false;
+  LdoRef ldo_;
   bool loop_bound_ = false;
   bool has_resdet_ = false;
   bool has_damp_ = false;
