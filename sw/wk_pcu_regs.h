@@ -18,6 +18,7 @@
 #define WK_PCU_REGION_ALLOC              0x8000u
 #define WK_PCU_REGION_DVFS               0x9000u
 #define WK_PCU_REGION_LOG                0xA000u
+#define WK_PCU_REGION_LDO                0xB000u
 
 /* Global region */
 #define WK_PCU_ID                        0x0000u
@@ -31,13 +32,13 @@
 #define WK_PCU_BUILD_BINS_MASK           0x00FF0000u
 #define WK_PCU_BUILD_MINOR_SHIFT         24u
 #define WK_PCU_BUILD_MINOR_MASK          0x0F000000u
-#define WK_PCU_BUILD_MINOR_VALUE         0u
+#define WK_PCU_BUILD_MINOR_VALUE         1u
 #define WK_PCU_BUILD_MAJOR_SHIFT         28u
 #define WK_PCU_BUILD_MAJOR_MASK          0xF0000000u
 #define WK_PCU_BUILD_MAJOR_VALUE         1u
 #define WK_PCU_IRQ_STATUS                0x0008u
 #define WK_PCU_IRQ_ENABLE                0x000Cu
-#define WK_PCU_IRQ_MASK                  0x000007FFu
+#define WK_PCU_IRQ_MASK                  0x00000FFFu
 #define WK_PCU_IRQ_SENSE_FAULT           (1u << 0)
 #define WK_PCU_IRQ_DVFS_FAULT            (1u << 1)
 #define WK_PCU_IRQ_DROOP_ESCALATE        (1u << 2)
@@ -49,6 +50,7 @@
 #define WK_PCU_IRQ_LOG                   (1u << 8)
 #define WK_PCU_IRQ_LOG_DROP              (1u << 9)
 #define WK_PCU_IRQ_NO_SNAPSHOT           (1u << 10)
+#define WK_PCU_IRQ_LDO_FAULT             (1u << 11)
 #define WK_PCU_COMMIT                    0x0010u
 #define WK_PCU_COMMIT_SPECTRUM           (1u << 0)
 #define WK_PCU_COMMIT_LOOP               (1u << 1)
@@ -332,6 +334,36 @@
 #define WK_PCU_SNAP_WORD(a)              (0xA400u + 4u * (a))
 #define WK_PCU_SNAP_WORDS                256u
 
+/* LDO region */
+#define WK_PCU_LDO_CTRL                  0xB000u
+#define WK_PCU_LDO_CTRL_ENABLE           (1u << 0)
+#define WK_PCU_LDO_CTRL_DROOP_LEVEL_SHIFT 8u
+#define WK_PCU_LDO_CTRL_DROOP_LEVEL_MASK 0x00000300u
+#define WK_PCU_LDO_HEADROOM              0xB004u
+#define WK_PCU_LDO_HEADROOM_MASK         0x000000FFu
+#define WK_PCU_LDO_SWITCH                0xB008u
+#define WK_PCU_LDO_SWITCH_MASK           0x000000FFu
+#define WK_PCU_LDO_VID_MIN               0xB00Cu
+#define WK_PCU_LDO_VID_MIN_MASK          0x000000FFu
+#define WK_PCU_LDO_FAULT                 0xB010u
+#define WK_PCU_LDO_FAULT_HI              0xB014u
+#define WK_PCU_LDO_FAULT_CORES           32u
+#define WK_PCU_LDO_HELD_VID(d)           (0xB020u + WK_PCU_DOMAIN_STRIDE * (d))
+#define WK_PCU_LDO_HELD_VID_MASK         0x000000FFu
+#define WK_PCU_LDO_HELD_VID_RESET        255u
+#define WK_PCU_LDO_CORE(c)               (0xB100u + WK_PCU_CORE_STRIDE * (c))
+#define WK_PCU_LDO_CORE_ENABLE           (1u << 0)
+#define WK_PCU_LDO_CORE_TRIM_SHIFT       8u
+#define WK_PCU_LDO_CORE_TRIM_MASK        0x00003F00u
+#define WK_PCU_LDO_CORE_STATE(c)         (0xB200u + WK_PCU_CORE_STRIDE * (c))
+#define WK_PCU_LDO_CORE_STATE_SETPOINT_SHIFT 0u
+#define WK_PCU_LDO_CORE_STATE_SETPOINT_MASK 0x000000FFu
+#define WK_PCU_LDO_CORE_STATE_REGULATE   (1u << 8)
+#define WK_PCU_LDO_CORE_STATE_FAULT      (1u << 9)
+#define WK_PCU_LDO_CORE_STATE_SWITCHED   (1u << 10)
+#define WK_PCU_LDO_CORE_STATE_HELD_SHIFT 16u
+#define WK_PCU_LDO_CORE_STATE_HELD_MASK  0x00FF0000u
+
 /* Event log entry, LOG_DATA_LO fields */
 #define WK_PCU_LOG_ENTRY_DATA_SHIFT      0u
 #define WK_PCU_LOG_ENTRY_DATA_MASK       0x0000FFFFu
@@ -353,6 +385,7 @@
 #define WK_PCU_EVENT_DVFS_STRAY          7u
 #define WK_PCU_EVENT_LIMIT               8u
 #define WK_PCU_EVENT_THERMAL             9u
+#define WK_PCU_EVENT_LDO_FAULT           10u
 
 /* DVFS fault causes */
 #define WK_PCU_CAUSE_NONE                0u
