@@ -16,6 +16,9 @@ module wk_log
     input logic       [NUM_SOURCES-1:0] i_event_valid,
     input log_event_t [NUM_SOURCES-1:0] i_event,
 
+    // Holding register empty or taken at this edge
+    output logic [NUM_SOURCES-1:0] o_hold_ready,
+
     // Append, with the data of a resonance-set entry supplied by the snapshot slots
     output logic                     o_append,
     output logic                     o_append_res_set,
@@ -113,7 +116,8 @@ module wk_log
   // Holding registers
 
   // Take an event into an empty register or one the arbiter empties now
-  assign hold_load = i_event_valid & (~hold_valid_r | grant);
+  assign o_hold_ready = ~hold_valid_r | grant;
+  assign hold_load = i_event_valid & o_hold_ready;
   assign hold_drop = i_event_valid & hold_valid_r & ~grant;
 
   always_ff @(posedge i_clk) begin
@@ -285,6 +289,18 @@ module wk_log
   endproperty
   a_move_kept :
   assert property (p_move_kept);
+
+  // A ready holding register takes its event at that edge
+  property p_ready_loads;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_event_valid & o_hold_ready) != '0 |=> ((hold_valid_r & $past(
+        i_event_valid & o_hold_ready
+    )) == $past(
+        i_event_valid & o_hold_ready
+    ));
+  endproperty
+  a_ready_loads :
+  assert property (p_ready_loads);
 
   // The pointer stays inside the source list
   property p_pointer_range;

@@ -38,6 +38,11 @@ module wk_regs_log
     input logic                                    i_therm_event,
     input logic                [ EVENT_DATA_W-1:0] i_therm_data,
 
+    // LDO faults, offered one core at a time
+    input  logic                     i_ldo_event_valid,
+    input  logic [EVENT_INDEX_W-1:0] i_ldo_event_core,
+    output logic                     o_ldo_event_ready,
+
     // Bin averages for the snapshots
     input log_power_t [NUM_SITES*NUM_BINS-1:0] i_avg,
 
@@ -47,7 +52,7 @@ module wk_regs_log
     output logic o_irq_no_snapshot
 );
 
-  localparam int NUM_SOURCES = 3 * NUM_SITES + 20;
+  localparam int NUM_SOURCES = 3 * NUM_SITES + 21;
   localparam int SOURCE_ESCALATE = NUM_SITES;
   localparam int SOURCE_RES_SET = NUM_SITES + NUM_DOMAINS;
   localparam int SOURCE_RES_CLEAR = 2 * NUM_SITES + NUM_DOMAINS;
@@ -56,6 +61,7 @@ module wk_regs_log
   localparam int SOURCE_STRAY = SOURCE_DVFS_FAULT + NUM_DOMAINS;
   localparam int SOURCE_LIMIT = SOURCE_STRAY + 1;
   localparam int SOURCE_THERMAL = SOURCE_LIMIT + 1;
+  localparam int SOURCE_LDO = SOURCE_THERMAL + 1;
 
   localparam int SITE_W = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1;
   localparam int WORDS = (NUM_BINS + 1) / 2;
@@ -95,6 +101,7 @@ module wk_regs_log
   logic       [  NUM_SOURCES-1:0] event_valid;
   log_event_t [  NUM_SOURCES-1:0] event_data;
   logic       [  NUM_DOMAINS-1:0] dvfs_fault_r;
+  logic       [  NUM_SOURCES-1:0] hold_ready;
 
   // Log and slots
   logic                           append;
@@ -212,7 +219,14 @@ module wk_regs_log
     event_valid[SOURCE_THERMAL]     = i_therm_event;
     event_data[SOURCE_THERMAL].kind = EVENT_THERMAL;
     event_data[SOURCE_THERMAL].data = i_therm_data;
+    event_valid[SOURCE_LDO]         = i_ldo_event_valid && hold_ready[SOURCE_LDO];
+    event_data[SOURCE_LDO].kind     = EVENT_LDO_FAULT;
+    event_data[SOURCE_LDO].index    = i_ldo_event_core;
   end
+
+  // Offer the LDO unit its holding register only when a load cannot drop, so the
+  // unit keeps the core pending until this edge takes it
+  assign o_ldo_event_ready = hold_ready[SOURCE_LDO];
 
   // ------------------------------------------------------------------
   // Log and snapshot slots
@@ -227,6 +241,7 @@ module wk_regs_log
       .i_time          (i_time),
       .i_event_valid   (event_valid),
       .i_event         (event_data),
+      .o_hold_ready    (hold_ready),
       .o_append        (append),
       .o_append_res_set(append_res_set),
       .o_append_index  (append_index),
@@ -364,6 +379,23 @@ module wk_regs_log
   endproperty
   a_wait_snapshot :
   assert property (p_wait_snapshot);
+
+  // An LDO event is never dropped at its holding register, and the core offered is the one held
+  property p_ldo_no_drop;
+    @(posedge i_clk) disable iff (!i_rst_n) !u_log.hold_drop[SOURCE_LDO];
+  endproperty
+  a_ldo_no_drop :
+  assert property (p_ldo_no_drop);
+
+  property p_ldo_loaded;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_ldo_event_valid && o_ldo_event_ready) |=>
+      (u_log.hold_valid_r[SOURCE_LDO] &&
+       u_log.hold_event_r[SOURCE_LDO].index == $past(
+        i_ldo_event_core
+    ));
+  endproperty
+  a_ldo_loaded :
+  assert property (p_ldo_loaded);
 
   // Keep each site's averages as they stood at its last set event
   log_power_t [NUM_SITES*NUM_BINS-1:0] set_avg_r;
