@@ -6,6 +6,7 @@ module wk_regs
   import wk_telem_pkg::*;
   import wk_cap_pkg::*;
   import wk_damp_pkg::*;
+  import wk_ldo_pkg::*;
 #(
     parameter  int NUM_CORES   = 32,
     parameter  int NUM_SITES   = 8,
@@ -130,7 +131,18 @@ module wk_regs
     input  logic                                  i_dvfs_active,
     input  logic                [NUM_DOMAINS-1:0] i_dvfs_fault_set,
     input  logic                [  COUNTER_W-1:0] i_stray_count,
-    input  logic                                  i_stray_event
+    input  logic                                  i_stray_event,
+
+    // LDO
+    output ldo_cfg_t                             o_ldo_cfg,
+    output ldo_core_cfg_t    [    NUM_CORES-1:0] o_ldo_core_cfg,
+    output logic             [    NUM_CORES-1:0] o_ldo_fault_clear,
+    input  ldo_core_status_t [    NUM_CORES-1:0] i_ldo_status,
+    input  vid_t             [  NUM_DOMAINS-1:0] i_ldo_held_vid,
+    input  logic                                 i_ldo_fault_set,
+    input  logic                                 i_ldo_event_valid,
+    input  logic             [EVENT_INDEX_W-1:0] i_ldo_event_core,
+    output logic                                 o_ldo_event_ready
 );
 
   localparam int NUM_REGIONS = 16;
@@ -316,6 +328,7 @@ module wk_regs
   assign irq_set[IRQ_LOG] = log_irq;
   assign irq_set[IRQ_LOG_DROP] = log_drop_irq;
   assign irq_set[IRQ_NO_SNAPSHOT] = no_snapshot_irq;
+  assign irq_set[IRQ_LDO_FAULT] = i_ldo_fault_set;
 
   assign irq_clear = (region_write[REGION_GLOBAL] && global_sel_r == GLOBAL_IRQ_STATUS) ?
       i_pwdata[IRQ_W-1:0] : '0;
@@ -484,6 +497,9 @@ module wk_regs
       .i_limit_data      (EVENT_DATA_W'(i_binding)),
       .i_therm_event     (i_therm_event),
       .i_therm_data      (EVENT_DATA_W'({i_trip, i_domain_hot})),
+      .i_ldo_event_valid (i_ldo_event_valid),
+      .i_ldo_event_core  (i_ldo_event_core),
+      .o_ldo_event_ready (o_ldo_event_ready),
       .i_avg             (i_avg),
       .o_irq_log         (log_irq),
       .o_irq_drop        (log_drop_irq),
@@ -604,10 +620,28 @@ module wk_regs
       .i_integral   (i_integral)
   );
 
-  // Leave the regions of unbuilt units unmapped
+  wk_regs_ldo #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ldo (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_sel         (region_sel[REGION_LDO]),
+      .i_offset      (addr_offset),
+      .i_wdata       (i_pwdata),
+      .i_write       (region_write[REGION_LDO]),
+      .i_read        (region_read[REGION_LDO]),
+      .o_mapped      (region_mapped[REGION_LDO]),
+      .o_write_legal (region_legal[REGION_LDO]),
+      .o_rdata       (region_rdata[REGION_LDO]),
+      .o_ldo_cfg     (o_ldo_cfg),
+      .o_ldo_core_cfg(o_ldo_core_cfg),
+      .o_fault_clear (o_ldo_fault_clear),
+      .i_ldo_status  (i_ldo_status),
+      .i_held_vid    (i_ldo_held_vid)
+  );
 
-  // Reserve regions 0xB to 0xF
-  for (genvar region = 32'(REGION_LOG) + 1; region < NUM_REGIONS; region++) begin : g_reserved
+  // Reserve regions 0xC to 0xF
+  for (genvar region = 32'(REGION_LDO) + 1; region < NUM_REGIONS; region++) begin : g_reserved
     assign region_mapped[region] = 1'b0;
     assign region_legal[region]  = 1'b0;
     assign region_rdata[region]  = '0;
@@ -704,6 +738,25 @@ module wk_regs
   endproperty
   a_irq_rise_cause :
   assert property (p_irq_rise_cause);
+
+  // A completed write of 1 to an LDO fault bit clears exactly that core in that cycle
+  for (genvar core = 0; core < NUM_CORES; core++) begin : g_ldo_fault_clear
+    localparam logic [11:0] FAULT_OFFSET = (core < APB_DATA_W) ? REG_LDO_FAULT : REG_LDO_FAULT_HI;
+
+    property p_ldo_fault_clear;
+      @(posedge i_clk) disable iff (!i_rst_n) o_ldo_fault_clear[core] == (wr_fire &&
+          i_paddr[15:2] == {REGION_LDO, FAULT_OFFSET[11:2]} && i_pwdata[core%APB_DATA_W]);
+    endproperty
+    a_ldo_fault_clear :
+    assert property (p_ldo_fault_clear);
+  end
+
+  // An LDO fault edge sets its status bit at that edge
+  property p_ldo_fault_irq;
+    @(posedge i_clk) disable iff (!i_rst_n) i_ldo_fault_set |=> irq_status_r[IRQ_LDO_FAULT];
+  endproperty
+  a_ldo_fault_irq :
+  assert property (p_ldo_fault_irq);
 
   // Nothing completes in the first cycle out of reset
   property p_idle_after_reset;
