@@ -40,6 +40,8 @@ wk_alloc_tree.sv
 wk_alloc.sv
 wk_dvfs_seq.sv
 wk_dvfs.sv
+wk_ldo_lane.sv
+wk_ldo.sv
 wk_regs_sense.sv
 wk_regs_droop.sv
 wk_regs_spectrum.sv

@@ -3,6 +3,9 @@
 // The package holds constants for every unit and build, and a given build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/wk_pkg.sv"
 
+// The droop unit applies the droop level of the LDO settings, and each lane reads the rest
+lint_off -rule UNUSEDSIGNAL -file "*/wk_ldo_lane.sv" -match "*'i_cfg'*"
+
 // The specification ignores APB protection
 lint_off -rule UNUSEDSIGNAL -file "*/wk_pcu.sv" -match "*'i_pprot'*"
 
