@@ -12,6 +12,7 @@ module wk_dvfs_seq
     input  logic                                 i_vf_pending,
     input  level_t                               i_target,
     input  logic                                 i_fault_clear,
+    input  vid_t                                 i_held_vid,
     output logic                                 o_vr_cmd_valid,
     output vid_t                                 o_vr_cmd_vid,
     input  logic                                 i_vr_cmd_ready,
@@ -27,6 +28,7 @@ module wk_dvfs_seq
     output vid_t                                 o_nominal_vid,
     output dvfs_domain_status_t                  o_status,
     output logic                                 o_busy,
+    output logic                                 o_ready,
     output logic                                 o_fault_set,
     output logic                                 o_vr_stray,
     output logic                                 o_cg_stray
@@ -161,7 +163,7 @@ module wk_dvfs_seq
         vr_want = 1'b1;
       end else if (target_ratio > ratio_r) begin
         if (vid_r >= target_vid) begin
-          cg_want = 1'b1;
+          cg_want = i_held_vid >= target_vid;
         end else begin
           vr_want = 1'b1;
         end
@@ -348,6 +350,7 @@ module wk_dvfs_seq
   assign o_cg_cmd_valid = cg_valid_r;
   assign o_cg_cmd_ratio = cg_ratio_r;
   assign o_busy = busy;
+  assign o_ready = running && v_known_r;
   assign o_fault_set = fail_event && !fault_r;
 
   always_comb begin
@@ -412,6 +415,10 @@ module wk_dvfs_seq
 
   // Frequency never above what the acknowledged VID supports
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !cg_issue || cg_issue_safe);
+
+  // Frequency never raised while the cores hold less than the target VID
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(cg_issue && f_known_r && (issue_ratio > ratio_r)) || (i_held_vid >= target_vid));
 
   // Voltage lowered only under a ratio the new VID supports
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !vr_issue || vr_lower_safe);
