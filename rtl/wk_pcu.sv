@@ -6,6 +6,7 @@ module wk_pcu
   import wk_telem_pkg::*;
   import wk_cap_pkg::*;
   import wk_damp_pkg::*;
+  import wk_ldo_pkg::*;
 #(
     parameter  int NUM_CORES   = 32,
     parameter  int NUM_SITES   = 8,
@@ -35,6 +36,11 @@ module wk_pcu
 
     // Clock stretch
     output logic [NUM_DOMAINS-1:0] o_clk_stretch,
+
+    // LDOs
+    output logic [NUM_CORES-1:0] o_ldo_regulate,
+    output vid_t [NUM_CORES-1:0] o_ldo_vid,
+    input  logic [NUM_CORES-1:0] i_ldo_fault,
 
     // Regulators
     output logic [NUM_DOMAINS-1:0] o_vr_cmd_valid,
@@ -119,6 +125,22 @@ module wk_pcu
   logic                [     NUM_DOMAINS-1:0]               dvfs_fault_set;
   logic                [       COUNTER_W-1:0]               stray_count;
   logic                                                     stray_event;
+  logic                [     NUM_DOMAINS-1:0]               dvfs_ready;
+
+  // LDO control
+  ldo_cfg_t                                                 ldo_cfg;
+  ldo_core_cfg_t       [       NUM_CORES-1:0]               ldo_core_cfg;
+  logic                [       NUM_CORES-1:0]               ldo_fault_sync;
+  logic                [       NUM_CORES-1:0]               ldo_fault_clear;
+  logic                [       NUM_CORES-1:0]               ldo_allow;
+  logic                [       NUM_CORES-1:0]               ldo_stall;
+  logic                [       NUM_CORES-1:0]               ldo_fault;
+  vid_t                [     NUM_DOMAINS-1:0]               ldo_held_vid;
+  ldo_core_status_t    [       NUM_CORES-1:0]               ldo_status;
+  logic                                                     ldo_fault_set;
+  logic                                                     ldo_event_valid;
+  logic                [   EVENT_INDEX_W-1:0]               ldo_event_core;
+  logic                                                     ldo_event_ready;
 
   // Spectrum path
   logic                                                     spec_commit;
@@ -243,16 +265,20 @@ module wk_pcu
       .NUM_SITES(NUM_SITES),
       .NUM_CORES(NUM_CORES)
   ) u_droop (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_site_level   (site_level),
-      .i_site_mask    (site_mask),
-      .i_cfg          (droop_cfg),
-      .i_damp_pulse   (damp_pulse),
-      .o_core_throttle(o_core_throttle),
-      .o_clk_stretch  (o_clk_stretch),
-      .o_domain_level (domain_level),
-      .o_escalate     (escalate)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_site_level     (site_level),
+      .i_site_mask      (site_mask),
+      .i_cfg            (droop_cfg),
+      .i_damp_pulse     (damp_pulse),
+      .o_core_throttle  (o_core_throttle),
+      .i_ldo_allow      (ldo_allow),
+      .i_ldo_stall      (ldo_stall),
+      .i_ldo_droop_level(ldo_cfg.droop_level),
+      .o_clk_stretch    (o_clk_stretch),
+      .o_domain_level   (domain_level),
+      .o_escalate       (escalate),
+      .o_ldo_regulate   (o_ldo_regulate)
   );
 
   // ------------------------------------------------------------------
@@ -443,6 +469,7 @@ module wk_pcu
       .i_domain_target(domain_target),
       .i_fault_clear  (fault_clear),
       .i_stray_clear  (stray_clear),
+      .i_held_vid     (ldo_held_vid),
       .o_vr_cmd_valid (o_vr_cmd_valid),
       .o_vr_cmd_vid   (o_vr_cmd_vid),
       .i_vr_cmd_ready (i_vr_cmd_ready),
@@ -456,11 +483,48 @@ module wk_pcu
       .i_cg_rsp_ratio (i_cg_rsp_ratio),
       .i_cg_rsp_error (i_cg_rsp_error),
       .o_nominal_vid  (nominal_vid),
+      .o_ready        (dvfs_ready),
       .o_status       (dvfs_status),
       .o_active       (dvfs_active),
       .o_fault_set    (dvfs_fault_set),
       .o_stray_count  (stray_count),
       .o_stray_event  (stray_event)
+  );
+
+  // ------------------------------------------------------------------
+  // LDO control
+
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_ldo_sync
+    wk_sync u_ldo_fault_sync (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_async(i_ldo_fault[c]),
+        .o_sync (ldo_fault_sync[c])
+    );
+  end
+
+  wk_ldo #(
+      .NUM_CORES(NUM_CORES)
+  ) u_ldo (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (ldo_cfg),
+      .i_core_cfg   (ldo_core_cfg),
+      .i_nominal_vid(nominal_vid),
+      .i_ready      (dvfs_ready),
+      .i_fault_sync (ldo_fault_sync),
+      .i_fault_clear(ldo_fault_clear),
+      .i_regulate   (o_ldo_regulate),
+      .i_event_ready(ldo_event_ready),
+      .o_allow      (ldo_allow),
+      .o_stall      (ldo_stall),
+      .o_vid        (o_ldo_vid),
+      .o_held_vid   (ldo_held_vid),
+      .o_status     (ldo_status),
+      .o_fault      (ldo_fault),
+      .o_fault_set  (ldo_fault_set),
+      .o_event_valid(ldo_event_valid),
+      .o_event_core (ldo_event_core)
   );
 
   // ------------------------------------------------------------------
@@ -566,7 +630,16 @@ module wk_pcu
       .i_dvfs_active     (dvfs_active),
       .i_dvfs_fault_set  (dvfs_fault_set),
       .i_stray_count     (stray_count),
-      .i_stray_event     (stray_event)
+      .i_stray_event     (stray_event),
+      .o_ldo_cfg         (ldo_cfg),
+      .o_ldo_core_cfg    (ldo_core_cfg),
+      .o_ldo_fault_clear (ldo_fault_clear),
+      .i_ldo_status      (ldo_status),
+      .i_ldo_held_vid    (ldo_held_vid),
+      .i_ldo_fault_set   (ldo_fault_set),
+      .i_ldo_event_valid (ldo_event_valid),
+      .i_ldo_event_core  (ldo_event_core),
+      .o_ldo_event_ready (ldo_event_ready)
   );
 
   // ------------------------------------------------------------------
@@ -607,12 +680,21 @@ module wk_pcu
           o_cg_cmd_valid,
           o_clk_stretch,
           o_core_throttle,
-          o_core_boost_ack
+          o_core_boost_ack,
+          o_ldo_regulate,
+          o_ldo_vid
         }
     );
   endproperty
   a_outputs_known :
   assert property (p_outputs_known);
+
+  // A core with a latched LDO fault is in bypass
+  property p_ldo_fault_bypass;
+    @(posedge i_clk) disable iff (!i_rst_n) (ldo_fault & o_ldo_regulate) == '0;
+  endproperty
+  a_ldo_fault_bypass :
+  assert property (p_ldo_fault_bypass);
 
   // Sweep settings hold while a sweep runs
   property p_sweep_cfg_hold;
