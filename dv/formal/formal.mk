@@ -72,7 +72,7 @@ $(FORMAL_SIM)/$1/$1: $(RTL_SOURCES) $2
 endef
 $(eval $(call formal_tb,tb_droop_bound,dv/formal/droop/fv_droop_bound.sv dv/formal/droop/tb_droop_bound.sv))
 $(eval $(call formal_tb,tb_damp_depth,dv/formal/damp/fv_damp_depth.sv dv/formal/damp/tb_damp_depth.sv))
-$(eval $(call formal_tb,tb_dvfs_seq,dv/formal/dvfs/fv_dvfs_seq.sv dv/formal/dvfs/tb_dvfs_seq.sv,-DPLANT_CHECK))
+$(eval $(call formal_tb,tb_dvfs_seq,dv/formal/dvfs/fv_dvfs_seq.sv dv/formal/dvfs/tb_dvfs_seq.sv,-DPLANT_CHECK -DLDO_LANES))
 
 # The allocator testbench with the pass invariants bound in, in its own folder
 # so that it never races the copy that make test builds

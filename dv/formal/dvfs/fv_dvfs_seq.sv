@@ -2,24 +2,33 @@
 
 module fv_dvfs_seq
   import wk_pkg::*;
-(
-    input logic                       i_clk,
-    input logic                       i_rst_n,
-    input dvfs_cfg_t                  i_cfg,
-    input vf_entry_t [NUM_LEVELS-1:0] i_vf,
-    input logic                       i_vf_pending,
-    input level_t                     i_target,
-    input logic                       i_fault_clear,
-    input logic                       i_vr_cmd_ready,
-    input logic                       i_vr_rsp_valid,
-    input logic                       i_vr_rsp_error,
-    input logic                       i_vr_apply,
-    input logic                       i_cg_cmd_ready,
-    input logic                       i_cg_rsp_valid,
-    input logic                       i_cg_rsp_error,
-    input logic                       i_cg_apply,
-    input vid_t                       i_start_vid,
-    input ratio_t                     i_start_ratio
+  import wk_ldo_pkg::*;
+#(
+    parameter int LANES = 2
+) (
+    input logic                           i_clk,
+    input logic                           i_rst_n,
+    input dvfs_cfg_t                      i_cfg,
+    input vf_entry_t     [NUM_LEVELS-1:0] i_vf,
+    input logic                           i_vf_pending,
+    input level_t                         i_target,
+    input logic                           i_fault_clear,
+    input logic                           i_vr_cmd_ready,
+    input logic                           i_vr_rsp_valid,
+    input logic                           i_vr_rsp_error,
+    input logic                           i_vr_apply,
+    input logic                           i_cg_cmd_ready,
+    input logic                           i_cg_rsp_valid,
+    input logic                           i_cg_rsp_error,
+    input logic                           i_cg_apply,
+    input vid_t                           i_start_vid,
+    input ratio_t                         i_start_ratio,
+    input vid_t                           i_held_vid,
+    input ldo_cfg_t                       i_ldo_cfg,
+    input ldo_core_cfg_t [     LANES-1:0] i_ldo_core_cfg,
+    input logic          [     LANES-1:0] i_ldo_fault_sync,
+    input logic          [     LANES-1:0] i_ldo_fault_clear,
+    input logic          [     LANES-1:0] i_droop_ok
 );
 
   // Owed answers per port, oldest first
@@ -49,6 +58,8 @@ module fv_dvfs_seq
   logic fault_set;
   logic vr_stray;
   logic cg_stray;
+  logic ready;
+  vid_t held_vid;
 
   logic vr_transfer;
   logic cg_transfer;
@@ -72,6 +83,8 @@ module fv_dvfs_seq
       .i_vf_pending  (i_vf_pending),
       .i_target      (i_target),
       .i_fault_clear (i_fault_clear),
+      .i_held_vid    (held_vid),
+      .o_ready       (ready),
       .o_vr_cmd_valid(vr_cmd_valid),
       .o_vr_cmd_vid  (vr_cmd_vid),
       .i_vr_cmd_ready(i_vr_cmd_ready),
@@ -91,6 +104,60 @@ module fv_dvfs_seq
       .o_vr_stray    (vr_stray),
       .o_cg_stray    (cg_stray)
   );
+
+`ifdef LDO_LANES
+  // Two lanes of the domain, with the regulate register of the droop unit
+  logic [LANES-1:0] allow;
+  logic [LANES-1:0] stall;
+  vid_t [LANES-1:0] lane_vid;
+  vid_t [LANES-1:0] lane_held;
+  logic [LANES-1:0] switched;
+  logic [LANES-1:0] lane_fault;
+  logic [LANES-1:0] lane_fault_set;
+  logic [LANES-1:0] regulate_nxt;
+  logic [LANES-1:0] regulate_r;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    wk_ldo_lane u_lane (
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_cfg        (i_ldo_cfg),
+        .i_core_cfg   (i_ldo_core_cfg[l]),
+        .i_nominal_vid(nominal_vid),
+        .i_ready      (ready),
+        .i_fault_sync (i_ldo_fault_sync[l]),
+        .i_fault_clear(i_ldo_fault_clear[l]),
+        .i_regulate   (regulate_r[l]),
+        .o_allow      (allow[l]),
+        .o_stall      (stall[l]),
+        .o_vid        (lane_vid[l]),
+        .o_held       (lane_held[l]),
+        .o_switched   (switched[l]),
+        .o_fault      (lane_fault[l]),
+        .o_fault_set  (lane_fault_set[l])
+    );
+  end
+
+  assign regulate_nxt = allow & i_droop_ok;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regulate_r <= '0;
+    end else begin
+      regulate_r <= regulate_nxt;
+    end
+  end
+
+  // Take the lowest held value, as the LDO unit does for a domain
+  always_comb begin
+    held_vid = HELD_NONE;
+    for (int l = 0; l < LANES; l++) begin
+      if (lane_held[l] < held_vid) held_vid = lane_held[l];
+    end
+  end
+`else
+  assign held_vid = i_held_vid;
+`endif
 
   // Decode the responders
   assign vr_transfer = i_rst_n && vr_cmd_valid && i_vr_cmd_ready;
@@ -281,6 +348,76 @@ module fv_dvfs_seq
   a_vids_known :
   assert property (@(posedge i_clk) first_r || !i_rst_n || !u_seq.v_known_r || u_seq.fault_r ||
       u_seq.vr_live || vids_known);
+`endif
+
+`ifdef LDO_LANES
+  // Bypass cycles counted apart from the lanes, and the values before each edge
+  ldo_switch_t [LANES-1:0] bypass_r;
+  logic        [LANES-1:0] served_r;
+  logic        [LANES-1:0] regulate_last_r;
+  vid_t                    nominal_last_r;
+  vid_t        [LANES-1:0] held_last_r;
+  logic                    cg_valid_last_r;
+  logic                    cg_new;
+  logic                    cg_rise;
+
+  always_ff @(posedge i_clk) begin
+    nominal_last_r <= nominal_vid;
+    held_last_r <= lane_held;
+    if (!i_rst_n) begin
+      bypass_r <= {LANES{BYPASS_MAX}};
+      served_r <= '1;
+      regulate_last_r <= '0;
+      cg_valid_last_r <= 1'b0;
+    end else begin
+      for (int l = 0; l < LANES; l++) begin
+        served_r[l] <= bypass_r[l] >= i_ldo_cfg.switch_time;
+        if (regulate_nxt[l]) begin
+          bypass_r[l] <= '0;
+        end else if (bypass_r[l] != BYPASS_MAX) begin
+          bypass_r[l] <= bypass_r[l] + 1'b1;
+        end
+      end
+      regulate_last_r <= regulate_r;
+      cg_valid_last_r <= cg_cmd_valid;
+    end
+  end
+
+  // A new frequency command above the ratio in force
+  assign cg_new  = cg_cmd_valid && !cg_valid_last_r;
+  assign cg_rise = cg_new && status.f_known && (cg_cmd_ratio > status.ratio);
+
+  // The frequency rises only to a ratio that the held VID supports
+  a_rise_held :
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !cg_rise || vf_supports(
+      i_vf, held_vid, cg_cmd_ratio
+  ));
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_check
+    // Regulation starts only after the switch time in bypass
+    a_enter_served :
+    assert property (@(posedge i_clk) first_r || !i_rst_n ||
+        !(regulate_r[l] && !regulate_last_r[l]) || served_r[l]);
+
+    // The domain's held VID is never above a lane's
+    a_held_min :
+    assert property (@(posedge i_clk) first_r || !i_rst_n || (held_vid <= lane_held[l]));
+
+    // A regulating lane holds no more than the nominal VID its setpoint was made from
+    a_held_nominal :
+    assert property (@(posedge i_clk) first_r || !i_rst_n || !regulate_r[l] ||
+        (lane_held[l] <= nominal_last_r));
+
+    // Within the switch time a bypassing lane's held value never rises above what it held or N
+    a_held_bypass :
+    assert property (@(posedge i_clk) first_r || !i_rst_n || regulate_r[l] || served_r[l] ||
+        ((lane_held[l] <= held_last_r[l]) && (lane_held[l] <= nominal_last_r)));
+
+    // Tie the lane's bypass count to the independent one, for induction
+    a_bypass_count :
+    assert property (@(posedge i_clk) first_r || !i_rst_n ||
+        (bypass_r[l] == (regulate_r[l] ? '0 : g_lane[l].u_lane.count_r)));
+  end
 `endif
 
 endmodule
