@@ -13,6 +13,16 @@ namespace {
 // Last edge after a period strobe at which a pass may show its grants
 constexpr int64_t kPassBound = 1000;
 
+// Lowest VID that supports a ratio under the table, or -1 when every VID does
+int vid_needed(const VfTable& table, int ratio) {
+  if (ratio <= table[0].ratio) return -1;
+  int need = 1 << 20;
+  for (const VfPoint& point : table) {
+    if (point.ratio >= ratio) need = std::min(need, static_cast<int>(point.vid));
+  }
+  return need;
+}
+
 }  // namespace
 
 void Checks::fail(const PortSample& s, const std::string& text) {
@@ -85,6 +95,90 @@ void Checks::check_grant_budget(const PortSample& s, const Mirror& mirror) {
   if (mirror.strobe) since_strobe_ = 0;
 }
 
+// Per-core rule for the cycle that this edge ends. The trim in force is worked out from the
+// ports and the settings written, never from the model: the trim a regulating lane's setpoint
+// was made from, the trim of its last regulating cycle in the first LDO_SWITCH cycles of a
+// bypass, and 0 after them. The core is judged at its lowest voltage in the cycle against the
+// ratio in force during it. A core whose fault pin rose is exempt until its bypass has lasted
+// LDO_SWITCH cycles.
+void Checks::check_core_voltage(const PortSample& s, const Plants& plants) {
+  char text[240];
+  for (int c = 0; c < kNumCores; ++c) {
+    const int d = domain_of_core(c);
+    // Voltage rises only through bypass, and every bypass lasts LDO_SWITCH cycles
+    if (check_ldo && have_prev_ && prev_.rst_n && s.rst_n && s.ldo_regulate[c]) {
+      if (prev_.ldo_regulate[c] && s.ldo_vid[c] > prev_.ldo_vid[c]) {
+        std::snprintf(text, sizeof text, "core %d raised its setpoint from %d to %d while regulating", c,
+                      prev_.ldo_vid[c], s.ldo_vid[c]);
+        fail(s, text);
+      }
+      if (!prev_.ldo_regulate[c] && bypass_[c] < switch_before_) {
+        std::snprintf(text, sizeof text, "core %d regulates again after %d bypass cycles, LDO_SWITCH is %d", c,
+                      bypass_[c], switch_before_);
+        fail(s, text);
+      }
+    }
+
+    int trim = 0;
+    if (s.ldo_regulate[c]) {
+      bypass_[c] = 0;
+      trim = made_from_[c];
+      last_trim_[c] = trim;
+    } else {
+      bypass_[c] = std::min(bypass_[c] + 1, 1 << 20);
+      if (bypass_[c] <= ldo_before_.switch_time) trim = last_trim_[c];
+    }
+    trim_in_force[c] = trim;
+    if (s.ldo_fault[c] && !pin_before_[c]) fault_exempt[c] = true;
+
+    // The model's view of the same cycle, taken before it sees this edge
+    if (check_ldo && model && model->has_ldo() && s.rst_n && model->trim_in_force(c) != trim) {
+      std::snprintf(text, sizeof text, "core %d trim in force %d, the reference model has %d", c, trim,
+                    model->trim_in_force(c));
+      fail(s, text);
+    }
+
+    const double volts = plants.ldo.low[c];
+    if (check_ldo && cycle_table_ && !cycle_excused_[d] && volts >= 0.0) {
+      const int need = vid_needed(*cycle_table_, plants.ratio_during[d]);
+      const double margin = volts + trim - need;
+      if (fault_exempt[c]) {
+        ++ldo_exempt;
+      } else {
+        ++ldo_checked;
+        if (trim > 0) ++ldo_trimmed;
+        if (need >= 0) ldo_min_margin = std::min(ldo_min_margin, margin);
+        if (need >= 0 && margin < 0.0) {
+          std::snprintf(text, sizeof text,
+                        "core %d at %.2f codes with trim %d in force runs ratio %d, which needs VID "
+                        "%d (regulate %d, setpoint %d, rail %d)",
+                        c, volts, trim, plants.ratio_during[d], need,
+                        static_cast<int>(s.ldo_regulate[c]), s.ldo_vid[c], plants.rail_during[d]);
+          fail(s, text);
+        }
+      }
+    }
+
+    // Exemption ends with the cycle in which the bypass has lasted LDO_SWITCH cycles
+    if (fault_exempt[c] && !s.ldo_regulate[c] && bypass_[c] >= ldo_before_.switch_time) {
+      fault_exempt[c] = false;
+    }
+    pin_before_[c] = s.ldo_fault[c];
+    made_from_[c] = ldo_before_.trim[c];
+
+    // A lane out of reset has served its switch time
+    if (!s.rst_n) {
+      bypass_[c] = 1 << 20;
+      last_trim_[c] = 0;
+    }
+  }
+
+  // Settings in force in the next cycle; reset clears them
+  switch_before_ = ldo_before_.switch_time;
+  if (!s.rst_n) ldo_regs.reset();
+  ldo_before_ = ldo_regs;
+}
+
 void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirror) {
   char text[240];
 
@@ -121,6 +215,7 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
   }
 
   if (check_grants) check_grant_budget(s, mirror);
+  check_core_voltage(s, plants);
 
   // Outputs after a reset edge
   if (check_reset_outputs && have_prev_ && !prev_.rst_n) {
@@ -173,6 +268,10 @@ void Checks::edge(const PortSample& s, const Plants& plants, const Mirror& mirro
       fail(s, "PRDATA is not 0 while PREADY is low or PSLVERR is high");
     }
   }
+
+  // Table and excuses in force in the next cycle, for the per-core rule
+  cycle_table_ = table;
+  cycle_excused_ = excused_;
 
   prev_ = s;
   have_prev_ = true;

@@ -46,6 +46,7 @@ class Dut {
       wk_tb::put_bits(t.i_core_events, 8 * i, 8, s.core_events[i]);
       wk_tb::put_bits(t.i_core_req_level, 3 * i, 3, s.core_req_level[i]);
       wk_tb::put_bits(t.i_core_boost_req, i, 1, s.core_boost_req[i]);
+      wk_tb::put_bits(t.i_ldo_fault, i, 1, s.ldo_fault[i]);
     }
     for (int d = 0; d < kNumDomains; ++d) {
       wk_tb::put_bits(t.i_domain_temp, 10 * d, 10, s.domain_temp[d]);
@@ -74,6 +75,8 @@ class Dut {
       s.core_boost_ack[i] = wk_tb::get_bits(t.o_core_boost_ack, i, 1);
       s.core_throttle[i] = static_cast<uint8_t>(wk_tb::get_bits(t.o_core_throttle, 2 * i, 2));
       s.core_grant[i] = static_cast<uint16_t>(wk_tb::get_bits(t.o_core_grant, 16 * i, 16));
+      s.ldo_regulate[i] = wk_tb::get_bits(t.o_ldo_regulate, i, 1);
+      s.ldo_vid[i] = static_cast<uint8_t>(wk_tb::get_bits(t.o_ldo_vid, 8 * i, 8));
     }
     for (int d = 0; d < kNumDomains; ++d) {
       s.clk_stretch[d] = wk_tb::get_bits(t.o_clk_stretch, d, 1);

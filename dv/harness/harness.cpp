@@ -29,7 +29,10 @@ std::vector<ScenarioInfo>& scenarios() {
 Context::Context(const Options& options, uint64_t cycle_limit)
     : opt(options), rng(options.seed), dut(options.seed, options.plusargs), model(options.seed),
       cycle_limit_(cycle_limit) {
-  apb.observer = [this](const ApbResult& result) { mirror.write(result); };
+  apb.observer = [this](const ApbResult& result) {
+    mirror.write(result);
+    checks.ldo_regs.write(result);
+  };
   checks.model = &model;
   plants.set_pdn(opt.get_double("f_res", 37.5e6), opt.get_double("q", 6.0),
                  opt.get_double("r_pdn", 1.0e-3));

@@ -229,6 +229,9 @@ void Plants::drive(std::mt19937_64& rng, PortSample& s, int64_t dut_cycle) {
   for (int d = 0; d < kNumDomains; ++d) s.domain_temp[d] = temp[d];
   s.therm_trip = therm_trip;
 
+  // LDO fault pins
+  ldo.drive(s);
+
   // Regulators and clock generators
   for (int d = 0; d < kNumDomains; ++d) {
     bool ready = false, valid = false, error = false;
@@ -247,11 +250,21 @@ void Plants::drive(std::mt19937_64& rng, PortSample& s, int64_t dut_cycle) {
 }
 
 void Plants::tick(std::mt19937_64& rng, const PortSample& s) {
+  for (int d = 0; d < kNumDomains; ++d) {
+    rail_during[d] = vr[d].value;
+    ratio_during[d] = cg[d].value;
+  }
+
   // Nothing transfers while the block is in reset
   for (int d = 0; d < kNumDomains; ++d) {
     vr[d].tick(rng, s.rst_n && s.vr_cmd_valid[d], s.vr_cmd_vid[d], s.vr_cmd_ready[d]);
     cg[d].tick(rng, s.rst_n && s.cg_cmd_valid[d], s.cg_cmd_ratio[d], s.cg_cmd_ready[d]);
   }
+
+  // Core LDOs see the rails before and after the edge
+  std::vector<int> rail_after(kNumDomains);
+  for (int d = 0; d < kNumDomains; ++d) rail_after[d] = vr[d].value;
+  ldo.tick(s, rail_during, rail_after);
 }
 
 }  // namespace wk

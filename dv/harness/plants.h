@@ -8,6 +8,7 @@
 #include <random>
 #include <vector>
 
+#include "ldo_plant.h"
 #include "ports.h"
 
 namespace wk {
@@ -137,6 +138,13 @@ class Plants {
 
   // Per-cycle domain current, amps
   std::array<double, kNumDomains> domain_amps{};
+
+  // Core LDOs on the regulator rails
+  LdoPlant ldo;
+
+  // Rail VID and ratio in force during the cycle that the last edge ended
+  std::vector<int> rail_during = std::vector<int>(kNumDomains);
+  std::vector<int> ratio_during = std::vector<int>(kNumDomains);
 
   void set_pdn(double f_res_hz, double q_value, double r);
   // Advance one site's PDN by a cycle with the given load current; returns the droop in volts
