@@ -84,6 +84,7 @@ module wk_cover_dvfs_seq (
     input logic       ratio_down,
     input logic       vid_enough,
     input logic       vid_differs,
+    input logic       held_short,
     input logic       vr_want,
     input logic       cg_want,
     input logic       vr_issue,
@@ -122,6 +123,9 @@ module wk_cover_dvfs_seq (
   rule_raise_vid_first :
   cover property (@(posedge i_clk) decide && f_known && v_known && ratio_up && !vid_enough &&
                   vr_issue);
+  rule_wait_held_vid :
+  cover property (@(posedge i_clk) decide && f_known && v_known && ratio_up && vid_enough &&
+                  held_short && !cg_want);
   rule_lower_ratio_first :
   cover property (@(posedge i_clk) decide && f_known && v_known && ratio_down && cg_issue);
   rule_vid_only :
@@ -154,6 +158,109 @@ module wk_cover_dvfs_seq (
   cover property (@(posedge i_clk) i_rst_n && vr_stray);
   stray_cg_response :
   cover property (@(posedge i_clk) i_rst_n && cg_stray);
+
+endmodule
+
+// LDO lane bypass causes and returns to regulation
+module wk_cover_ldo_lane (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic regulate,
+    input logic enable,
+    input logic core_enable,
+    input logic headroom_ok,
+    input logic ready,
+    input logic fault,
+    input logic rise
+);
+
+  localparam logic [2:0] CAUSE_NONE = 3'd0;
+  localparam logic [2:0] CAUSE_RISE = 3'd1;
+  localparam logic [2:0] CAUSE_DROOP = 3'd2;
+  localparam logic [2:0] CAUSE_FAULT = 3'd3;
+  localparam logic [2:0] CAUSE_DISABLE = 3'd4;
+  localparam logic [2:0] CAUSE_OTHER = 3'd5;
+
+  logic       regulating;
+  logic       regulating_r;
+  logic       returned;
+  logic [2:0] cause;
+  logic [2:0] cause_r;
+
+  assign regulating = i_rst_n && regulate;
+  assign returned   = regulating && !regulating_r;
+
+  // Name what would end regulation at the next edge
+  // A lane with no cause of its own that still leaves regulation was taken out by the droop
+  // level, which only the droop unit sees.
+  always_comb begin
+    if (fault) begin
+      cause = CAUSE_FAULT;
+    end else if (!enable || !core_enable) begin
+      cause = CAUSE_DISABLE;
+    end else if (!headroom_ok || !ready) begin
+      cause = CAUSE_OTHER;
+    end else if (rise) begin
+      cause = CAUSE_RISE;
+    end else begin
+      cause = CAUSE_DROOP;
+    end
+  end
+
+  // Keep the cause of the last bypass
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      regulating_r <= 1'b0;
+      cause_r <= CAUSE_NONE;
+    end else begin
+      regulating_r <= regulate;
+      if (regulate) begin
+        cause_r <= cause;
+      end
+    end
+  end
+
+  bypass_setpoint_rise :
+  cover property (@(posedge i_clk) regulating && rise);
+  bypass_droop :
+  cover property (@(posedge i_clk) i_rst_n && regulating_r && !regulate && cause_r == CAUSE_DROOP);
+  bypass_fault :
+  cover property (@(posedge i_clk) regulating && fault);
+  bypass_global_disable :
+  cover property (@(posedge i_clk) regulating && !enable);
+  bypass_core_disable :
+  cover property (@(posedge i_clk) regulating && !core_enable);
+  bypass_headroom_lost :
+  cover property (@(posedge i_clk) regulating && !headroom_ok);
+  bypass_not_ready :
+  cover property (@(posedge i_clk) regulating && !ready);
+  return_after_rise :
+  cover property (@(posedge i_clk) returned && cause_r == CAUSE_RISE);
+  return_after_droop :
+  cover property (@(posedge i_clk) returned && cause_r == CAUSE_DROOP);
+  return_after_fault_clear :
+  cover property (@(posedge i_clk) returned && cause_r == CAUSE_FAULT);
+  return_after_enable :
+  cover property (@(posedge i_clk) returned && cause_r == CAUSE_DISABLE);
+
+endmodule
+
+// LDO fault events
+module wk_cover_ldo #(
+    parameter int NUM_CORES = 32
+) (
+    input logic                 i_clk,
+    input logic                 i_rst_n,
+    input logic [NUM_CORES-1:0] fault_edge,
+    input logic [NUM_CORES-1:0] pending_next
+);
+
+  logic several_pending;
+
+  assign several_pending = (pending_next & (pending_next - 1'b1)) != '0;
+
+  fault_with_two_pending :
+  cover property (@(posedge i_clk) i_rst_n && (fault_edge != '0) && several_pending);
 
 endmodule
 
@@ -294,6 +401,7 @@ bind wk_dvfs_seq wk_cover_dvfs_seq u_cover (
     .ratio_down (target_ratio < ratio_r),
     .vid_enough (vid_r >= target_vid),
     .vid_differs(vid_r != target_vid),
+    .held_short (i_held_vid < target_vid),
     .vr_want    (vr_want),
     .cg_want    (cg_want),
     .vr_issue   (vr_issue),
@@ -306,6 +414,27 @@ bind wk_dvfs_seq wk_cover_dvfs_seq u_cover (
     .fault_clear(clear_fault),
     .vr_stray   (o_vr_stray),
     .cg_stray   (o_cg_stray)
+);
+
+bind wk_ldo_lane wk_cover_ldo_lane u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .regulate   (i_regulate),
+    .enable     (i_cfg.enable),
+    .core_enable(i_core_cfg.enable),
+    .headroom_ok(headroom_ok),
+    .ready      (i_ready),
+    .fault      (i_fault_sync || fault_r),
+    .rise       (setpoint > vid_r)
+);
+
+bind wk_ldo wk_cover_ldo #(
+    .NUM_CORES(NUM_CORES)
+) u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .fault_edge  (fault_edge),
+    .pending_next(pending_nxt)
 );
 
 bind wk_alloc wk_cover_alloc u_cover (
