@@ -367,15 +367,13 @@ void Model::compare_outputs(const PortSample& s) {
   }
 
   // LDO regulate and setpoint
-  if (has_ldo_) {
-    for (int core = 0; core < kNumCores; ++core) {
-      if (s.ldo_regulate[core] != ldo_.regulating(core) || s.ldo_vid[core] != ldo_.setpoint(core)) {
-        error(s.cycle, "core " + std::to_string(core) + " LDO regulate " + std::to_string(s.ldo_regulate[core]) +
-                           " VID " + std::to_string(s.ldo_vid[core]) + ", expected regulate " +
-                           std::to_string(ldo_.regulating(core)) + " VID " + std::to_string(ldo_.setpoint(core)) +
-                           " (domain " + std::to_string(core_domain(core)) + ")");
-        break;
-      }
+  for (int core = 0; core < kNumCores; ++core) {
+    if (s.ldo_regulate[core] != ldo_.regulating(core) || s.ldo_vid[core] != ldo_.setpoint(core)) {
+      error(s.cycle, "core " + std::to_string(core) + " LDO regulate " + std::to_string(s.ldo_regulate[core]) +
+                         " VID " + std::to_string(s.ldo_vid[core]) + ", expected regulate " +
+                         std::to_string(ldo_.regulating(core)) + " VID " + std::to_string(ldo_.setpoint(core)) +
+                         " (domain " + std::to_string(core_domain(core)) + ")");
+      break;
     }
   }
 
@@ -871,7 +869,6 @@ void Model::bind_loop() {
   has_resdet_ = result_probe_.bind();
   has_damp_ = damp_probe_.bind("u_damp.o_damp_pulse");
   has_log_ = log_probe_.bind("u_regs.u_log.o_read_wait");
-  has_ldo_ = ldo_probe_.bind("o_ldo_regulate");
 }
 
 uint8_t Model::tight_domains() const {

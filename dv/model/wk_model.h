@@ -90,8 +90,8 @@ class Model {
   int trim_in_force(int core) const { return ldo_.trim_in_force(core); }
   // The invariant's exemption, from the edge that samples the fault pin rising until the stall ends
   bool ldo_exempt(int core) const { return ldo_.exempt(core); }
-  // The build has the LDO ports, so the model compares them
-  bool has_ldo() const { return has_ldo_; }
+  // Every build of this release has the LDO ports, and the model compares them at every edge
+  bool has_ldo() const { return true; }
 
   // Registers and bookkeeping
   bool read_prediction(uint16_t address, uint32_t* value) const;
@@ -337,8 +337,6 @@ class Model {
   ResultInputs result_in_;
   DutProbe damp_probe_;
   DutProbe log_probe_;
-  DutProbe ldo_probe_;
-  bool has_ldo_ = false;
   LdoRef ldo_;
   bool loop_bound_ = false;
   bool has_resdet_ = false;
