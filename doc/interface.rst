@@ -1498,7 +1498,10 @@ Enable and disable
 ~~~~~~~~~~~~~~~~~~
 
 When ``ENABLE`` is cleared, no new command is issued. A command outstanding
-finishes, fails or times out as usual, and then the domain's known bits clear.
+finishes, fails or times out as usual, and the domain's known bits clear at
+the edge at which it does. A domain with nothing outstanding clears them at
+the first edge after the write of ``ENABLE`` 0, so they still read 1, and
+the nominal VID keeps its value, in the cycle that follows the write.
 The sequencers are disabled when ``ENABLE`` is 0 and no domain has a command
 outstanding, which ``DVFS_STATUS.ACTIVE`` reads as 0. Writes to the VF table
 and to ``VF_COMMIT`` complete with ``PSLVERR`` unless the sequencers are
