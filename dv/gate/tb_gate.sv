@@ -22,8 +22,8 @@ module tb_gate;
   localparam int ADDR_W = 16;
   localparam int DATA_W = 32;
   localparam int STRB_W = 4;
-  localparam int CONTROL_W = NUM_CORES * (THROTTLE_W + 1) + 3 * NUM_DOMAINS + 3;
-  localparam int DATA_OUT_W = NUM_CORES * POWER_W + NUM_DOMAINS * (VID_W + RATIO_W) + DATA_W;
+  localparam int CONTROL_W = NUM_CORES * (THROTTLE_W + 2) + 3 * NUM_DOMAINS + 3;
+  localparam int DATA_OUT_W = NUM_CORES * (POWER_W + VID_W) + NUM_DOMAINS * (VID_W + RATIO_W) + DATA_W;
 
   // Run lengths, in cycles
   localparam int RESET_CYCLES = 4;
@@ -48,7 +48,11 @@ module tb_gate;
   localparam logic [ADDR_W-1:0] DAMP_PULSE = 16'h5004;
   localparam logic [ADDR_W-1:0] DVFS_CTRL = 16'h9000;
   localparam logic [ADDR_W-1:0] DVFS_BOOT_VID = 16'h9018;
-  localparam logic [ADDR_W-1:0] UNMAPPED = 16'hB000;
+  localparam logic [ADDR_W-1:0] LDO_CTRL = 16'hB000;
+  localparam logic [ADDR_W-1:0] LDO_FAULT = 16'hB010;
+  localparam logic [ADDR_W-1:0] LDO_HELD_VID = 16'hB020;
+  localparam logic [ADDR_W-1:0] LDO_CORE_STATE = 16'hB200;
+  localparam logic [ADDR_W-1:0] UNMAPPED = 16'hC000;
 
   // Droop settings: reference 16 * BOOT_VID, trip points below it
   localparam int BOOT_VID = 50;
@@ -60,6 +64,10 @@ module tb_gate;
   localparam int CODE_NOMINAL = REFERENCE;
   localparam int CODE_LEVEL1 = REFERENCE - THRESH1 - 8;
   localparam int CODE_LEVEL2 = REFERENCE - THRESH2 - 8;
+
+  // LDO fault pins while reset is held, inverted for the last two reset edges and low from the
+  // release. A synchronizer left out of reset would carry a fault out of it.
+  localparam logic [NUM_CORES-1:0] LDO_FAULT_IN_RESET = 4'b0101;
 
   logic i_clk;
   logic i_rst_n;
@@ -74,6 +82,9 @@ module tb_gate;
   logic [NUM_DOMAINS*TEMP_W-1:0] i_domain_temp;
   logic i_therm_trip;
   logic [NUM_DOMAINS-1:0] o_clk_stretch;
+  logic [NUM_CORES-1:0] o_ldo_regulate;
+  logic [NUM_CORES*VID_W-1:0] o_ldo_vid;
+  logic [NUM_CORES-1:0] i_ldo_fault;
   logic [NUM_DOMAINS-1:0] o_vr_cmd_valid;
   logic [NUM_DOMAINS*VID_W-1:0] o_vr_cmd_vid;
   logic [NUM_DOMAINS-1:0] i_vr_cmd_ready;
@@ -112,6 +123,9 @@ module tb_gate;
       .i_domain_temp   (i_domain_temp),
       .i_therm_trip    (i_therm_trip),
       .o_clk_stretch   (o_clk_stretch),
+      .o_ldo_regulate  (o_ldo_regulate),
+      .o_ldo_vid       (o_ldo_vid),
+      .i_ldo_fault     (i_ldo_fault),
       .o_vr_cmd_valid  (o_vr_cmd_valid),
       .o_vr_cmd_vid    (o_vr_cmd_vid),
       .i_vr_cmd_ready  (i_vr_cmd_ready),
@@ -141,6 +155,7 @@ module tb_gate;
   int errors;
   bit check_known;
   bit check_data_known;
+  bit check_ldo_vid_zero;
 
   // Clock, 400 MHz
   initial begin
@@ -165,6 +180,7 @@ module tb_gate;
       o_core_throttle,
       o_clk_stretch,
       o_core_boost_ack,
+      o_ldo_regulate,
       o_vr_cmd_valid,
       o_cg_cmd_valid,
       o_pready,
@@ -174,7 +190,7 @@ module tb_gate;
   endfunction
 
   function automatic logic [DATA_OUT_W-1:0] data_outputs();
-    return {o_core_grant, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata};
+    return {o_core_grant, o_ldo_vid, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata};
   endfunction
 
   // Check every output between the edges
@@ -182,14 +198,26 @@ module tb_gate;
     if (check_known && $isunknown(control_outputs())) begin
       errors++;
       $error(
-          "gate: cycle %0d control output unknown: throttle %b stretch %b boost %b vr %b cg %b pready %b pslverr %b irq %b",
-          cycle, o_core_throttle, o_clk_stretch, o_core_boost_ack, o_vr_cmd_valid, o_cg_cmd_valid,
-          o_pready, o_pslverr, o_irq);
+          "gate: cycle %0d control output unknown: throttle %b stretch %b boost %b regulate %b vr %b cg %b pready %b pslverr %b irq %b",
+          cycle, o_core_throttle, o_clk_stretch, o_core_boost_ack, o_ldo_regulate, o_vr_cmd_valid,
+          o_cg_cmd_valid, o_pready, o_pslverr, o_irq);
     end
     if (check_data_known && $isunknown(data_outputs())) begin
       errors++;
-      $error("gate: cycle %0d data output unknown: grant %h vid %h ratio %h prdata %h", cycle,
-             o_core_grant, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata);
+      $error("gate: cycle %0d data output unknown: grant %h ldo vid %h vid %h ratio %h prdata %h",
+             cycle, o_core_grant, o_ldo_vid, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata);
+    end
+
+    // LDO control stays disabled, so every core stays in bypass
+    if (check_known && o_ldo_regulate !== '0) begin
+      errors++;
+      $error("gate: cycle %0d ldo regulate %b, expected bypass", cycle, o_ldo_regulate);
+    end
+
+    // Setpoint follows a nominal VID of 0 until the boot VID is written
+    if (check_ldo_vid_zero && o_ldo_vid !== '0) begin
+      errors++;
+      $error("gate: cycle %0d ldo vid %h, expected 0", cycle, o_ldo_vid);
     end
   end
 
@@ -322,6 +350,7 @@ module tb_gate;
     errors = 0;
     check_known = 1'b0;
     check_data_known = 1'b0;
+    check_ldo_vid_zero = 1'b0;
     i_rst_n = 1'b0;
     i_sense_code = '0;
     i_sense_valid = '0;
@@ -330,6 +359,7 @@ module tb_gate;
     i_core_boost_req = '0;
     i_domain_temp = '0;
     i_therm_trip = 1'b0;
+    i_ldo_fault = LDO_FAULT_IN_RESET;
     i_vr_cmd_ready = '0;
     i_vr_rsp_valid = '0;
     i_vr_rsp_vid = '0;
@@ -349,28 +379,32 @@ module tb_gate;
     // Reset from unknown state
     $display("gate: reset for %0d cycles from unknown state", RESET_CYCLES);
     #0.5;
-    $display("gate: before the first edge: throttle %b stretch %b pready %b irq %b",
-             o_core_throttle, o_clk_stretch, o_pready, o_irq);
+    $display("gate: before the first edge: throttle %b stretch %b regulate %b pready %b irq %b",
+             o_core_throttle, o_clk_stretch, o_ldo_regulate, o_pready, o_irq);
     if (!$isunknown(control_outputs())) begin
       $warning("gate: control outputs already known before the first edge");
     end
     wait_edges(1);
     check_known = 1'b1;
+    check_ldo_vid_zero = 1'b1;
     if (control_outputs() !== '0) begin
       errors++;
       $error(
-          "gate: control outputs not low after the first reset edge: throttle %b stretch %b boost %b vr %b cg %b pready %b pslverr %b irq %b",
-          o_core_throttle, o_clk_stretch, o_core_boost_ack, o_vr_cmd_valid, o_cg_cmd_valid,
-          o_pready, o_pslverr, o_irq);
+          "gate: control outputs not low after the first reset edge: throttle %b stretch %b boost %b regulate %b vr %b cg %b pready %b pslverr %b irq %b",
+          o_core_throttle, o_clk_stretch, o_core_boost_ack, o_ldo_regulate, o_vr_cmd_valid,
+          o_cg_cmd_valid, o_pready, o_pslverr, o_irq);
     end
-    wait_edges(RESET_CYCLES - 1);
+    wait_edges(RESET_CYCLES - 3);
+    i_ldo_fault = ~LDO_FAULT_IN_RESET;
+    wait_edges(2);
+    i_ldo_fault = '0;
     i_rst_n = 1'b1;
     check_data_known = 1'b1;
     $display("gate: reset released at cycle %0d, every output checked known from here on", cycle);
 
     // Read reset values
     check_read("ID", ID, 32'h574B_5043);
-    check_read("BUILD", BUILD, {4'd1, 4'd0, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
+    check_read("BUILD", BUILD, {4'd1, 4'd1, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
     check_read("IRQ_STATUS", IRQ_STATUS, 32'h0000_0000);
     check_read("IRQ_ENABLE", IRQ_ENABLE, 32'h0000_0000);
     check_read("SITE_CAL", SITE_CAL, 32'h1000_0000);
@@ -379,6 +413,10 @@ module tb_gate;
     check_read("DAMP_PULSE", DAMP_PULSE, 32'h003F_0F10);
     check_read("DVFS_CTRL", DVFS_CTRL, 32'h0000_0000);
     check_read("DROOP_LEVEL", DROOP_LEVEL, 32'h0000_0000);
+    check_read("LDO_CTRL", LDO_CTRL, 32'h0000_0000);
+    check_read("LDO_FAULT", LDO_FAULT, 32'h0000_0000);
+    check_read("LDO_HELD_VID", LDO_HELD_VID, 32'h0000_00FF);
+    check_read("LDO_CORE_STATE", LDO_CORE_STATE, 32'h00FF_0400);
 
     // Read an unmapped address
     apb_read(UNMAPPED, data, error);
@@ -392,8 +430,9 @@ module tb_gate;
     // Set up site 0 on domains 0 and 2
     $display("gate: droop set-up, reference %0d, trip points %0d and %0d", REFERENCE,
              REFERENCE - THRESH1, REFERENCE - THRESH2);
-    i_sense_code  = SENSE_CODE_W'(CODE_NOMINAL);
+    i_sense_code = SENSE_CODE_W'(CODE_NOMINAL);
     i_sense_valid = '1;
+    check_ldo_vid_zero = 1'b0;
     apb_write(DVFS_BOOT_VID, BOOT_VID);
     apb_write(SITE_THRESH, {4'd0, 12'(THRESH2), 4'd0, 12'(THRESH1)});
     apb_write(SITE_HYST, {4'd0, 12'(HYST), 4'd0, 12'(HYST)});
@@ -402,6 +441,7 @@ module tb_gate;
     wait_edges(SETTLE_CYCLES);
     expect_value("throttle before the droop", 32'(o_core_throttle), 32'h0);
     expect_value("stretch before the droop", 32'(o_clk_stretch), 32'h0);
+    expect_value("ldo vid at the boot VID", 32'(o_ldo_vid), {NUM_CORES{8'(BOOT_VID)}});
 
     // Cross the first and then the second threshold
     droop_step("first threshold", CODE_LEVEL1, 1);
@@ -415,6 +455,7 @@ module tb_gate;
     wait_edges(SETTLE_CYCLES);
     expect_value("throttle after recovery", 32'(o_core_throttle), 32'h0);
     expect_value("stretch after recovery", 32'(o_clk_stretch), 32'h0);
+    expect_value("ldo vid after recovery", 32'(o_ldo_vid), {NUM_CORES{8'(BOOT_VID)}});
 
     if (errors == 0) begin
       $display("gate: PASS after %0d cycles", cycle);
