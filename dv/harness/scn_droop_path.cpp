@@ -4,7 +4,7 @@
 #include <map>
 #include <memory>
 
-#include "scenario_util.h"
+#include "ldo_util.h"
 
 namespace {
 
@@ -78,6 +78,20 @@ struct Sensors {
   int64_t worst = 0;
   uint64_t late = 0;
 
+  // Droop bypass of the regulating cores of a crossing's domains, timed against their throttle
+  struct Bypass {
+    int core;
+    int64_t sampled;
+    int64_t throttled = -1;
+    int64_t bypassed = -1;
+  };
+  bool watch_ldo = false;
+  int droop_level = 1;
+  std::vector<Bypass> bypasses;
+  std::map<int64_t, uint64_t> ldo_histogram;
+  int64_t ldo_worst = 0;
+  uint64_t ldo_apart = 0;
+
   Sensors() : code(kNumSites, 320), valid(kNumSites, true) {}
 
   // A crossing on domains without cores has no throttle to time, so it is not armed
@@ -102,6 +116,13 @@ struct Sensors {
     for (Crossing& c : armed) {
       c.sampled = static_cast<int64_t>(s.cycle);
       open.push_back(c);
+      if (!watch_ldo || c.level < droop_level) continue;
+      for (int core = 0; core < kNumCores; ++core) {
+        if (!((c.domains >> domain_of_core(core)) & 1) || !s.ldo_regulate[core]) continue;
+        bool known = false;
+        for (const Bypass& b : bypasses) known |= b.core == core && b.sampled == c.sampled;
+        if (!known) bypasses.push_back({core, c.sampled});
+      }
     }
     armed.clear();
   }
@@ -114,6 +135,23 @@ struct Sensors {
         histogram[reached(s, open[i]) ? latency : -1] += 1;
         worst = std::max(worst, latency);
         open.erase(open.begin() + static_cast<long>(i));
+      } else {
+        ++i;
+      }
+    }
+
+    // Latency counts the sampling edge, as the throttle's does
+    for (size_t i = 0; i < bypasses.size();) {
+      Bypass& b = bypasses[i];
+      const int64_t cycle = static_cast<int64_t>(s.cycle);
+      if (b.throttled < 0 && s.core_throttle[b.core] > 0) b.throttled = cycle;
+      if (b.bypassed < 0 && !s.ldo_regulate[b.core]) b.bypassed = cycle;
+      if ((b.throttled >= 0 && b.bypassed >= 0) || cycle - b.sampled > 3 * kBoundCycles) {
+        const int64_t latency = b.bypassed < 0 ? -1 : b.bypassed - b.sampled;
+        if (b.bypassed < 0 || b.bypassed != b.throttled) ++ldo_apart;
+        ldo_histogram[latency] += 1;
+        ldo_worst = std::max(ldo_worst, latency < 0 ? 3 * kBoundCycles + 1 : latency);
+        bypasses.erase(bypasses.begin() + static_cast<long>(i));
       } else {
         ++i;
       }
@@ -146,6 +184,27 @@ void report_latency(Context& ctx, const Sensors& sensors) {
   ctx.check(sensors.late == 0 && sensors.worst <= kBoundCycles,
             "throttle latency %lld edges exceeds the bound of %d (%llu crossings not reached)",
             static_cast<long long>(sensors.worst), kBoundCycles, static_cast<unsigned long long>(sensors.late));
+}
+
+void report_bypass_latency(Context& ctx, const Sensors& sensors) {
+  uint64_t total = 0;
+  for (const auto& entry : sensors.ldo_histogram) total += entry.second;
+  ctx.info("droop bypass latency over %llu regulating core crossings, in edges counting the sampling edge:",
+           static_cast<unsigned long long>(total));
+  for (const auto& entry : sensors.ldo_histogram) {
+    if (entry.first < 0) {
+      ctx.info("  not in bypass within %d edges: %llu", 3 * kBoundCycles, static_cast<unsigned long long>(entry.second));
+    } else {
+      ctx.info("  %lld edges: %llu", static_cast<long long>(entry.first), static_cast<unsigned long long>(entry.second));
+    }
+  }
+  ctx.info("worst droop bypass latency: %lld edges (bound %d)", static_cast<long long>(sensors.ldo_worst),
+           kBoundCycles);
+  ctx.check(total > 0, "no regulating core was measured through a crossing");
+  ctx.check(sensors.ldo_apart == 0, "%llu core crossings reached bypass at another edge than the throttle",
+            static_cast<unsigned long long>(sensors.ldo_apart));
+  ctx.check(sensors.ldo_worst <= kBoundCycles, "droop bypass latency %lld edges exceeds the bound of %d",
+            static_cast<long long>(sensors.ldo_worst), kBoundCycles);
 }
 
 // Every core of each masked domain at the level, every other core at 0
@@ -518,10 +577,36 @@ WK_SCENARIO(droop_conflict, "sites with overlapping masks resolve to the highest
   check_model(ctx, "droop_conflict");
 }
 
-WK_SCENARIO(droop_bound, "throttle latency of every crossing from a quiet supply, with a histogram", 2000000) {
+WK_SCENARIO(droop_bound,
+            "throttle latency of every crossing from a quiet supply, with a histogram; with --opt ldo=1 also the "
+            "droop bypass latency of every regulating core",
+            2000000) {
   common_setup(ctx);
   program_times(ctx, 0, 0);
   auto sensors = attach_sensors(ctx);
+
+  // Running sequencers at the boot VID, so that the lanes can regulate and the trip points stay put
+  const bool ldo = ctx.opt.get_int("ldo", 0) != 0;
+  std::vector<int> regulating;
+  if (ldo) {
+    Bringup bringup;
+    bringup.level = 2;
+    for (int l = 0; l < kNumLevels; ++l) bringup.table[l].vid = static_cast<uint8_t>(kBootVid + 12 * (l - 2));
+    LdoSetup setup;
+    setup.droop_level = static_cast<int>(ctx.opt.get_int("droop_level", 1));
+    ldo_bring_up(ctx, bringup, setup, mixed_trims(setup.headroom));
+    // Empty domains keep the boot VID as their nominal VID, so it must match level 2 too
+    common_setup(ctx);
+    ctx.check(wait_domains_at(ctx, bringup.table, all_levels(2), 20000), "domains did not settle at level 2");
+    ctx.step(2 * setup.switch_time + 8);
+    for (int core = 0; core < kNumCores; ++core)
+      if (ctx.last().ldo_regulate[core]) regulating.push_back(core);
+    ctx.info("LDO control on, droop level %d: %zu of %d cores regulate", setup.droop_level, regulating.size(),
+             kNumCores);
+    ctx.check(!regulating.empty(), "no lane regulates");
+    sensors->watch_ldo = true;
+    sensors->droop_level = setup.droop_level;
+  }
   const int quiet = quiet_code();
   const int64_t reference = 16 * kBootVid;
   std::vector<SiteSetup> setup(kNumSites);
@@ -565,10 +650,23 @@ WK_SCENARIO(droop_bound, "throttle latency of every crossing from a quiet supply
           return true;
         },
         200);
+    if (ldo) {
+      ctx.wait_until(
+          [&]() {
+            for (int core : regulating)
+              if (!ctx.last().ldo_regulate[core]) return false;
+            return true;
+          },
+          200);
+    }
     ctx.step(1 + ctx.rng() % 3);
     if (n % 500 == 499) ctx.info("%d crossings, model errors %d", n + 1, ctx.model.errors());
   }
   report_latency(ctx, *sensors);
+  if (ldo) {
+    report_bypass_latency(ctx, *sensors);
+    report_core_rule(ctx);
+  }
   check_model(ctx, "droop_bound");
 }
 
@@ -922,6 +1020,30 @@ WK_SCENARIO(droop_random,
   ctx.write_ok(WK_PCU_DVFS_BOOT_VID, boot);
   const int64_t reference = 16 * boot;
 
+  // LDO lanes with random settings, inside what the plant needs: a dropout of 2 codes and a switch time of 4
+  const bool ldo = ctx.opt.get_int("ldo", 0) != 0;
+  constexpr int kPlantSwitch = 4;
+  constexpr int kPlantDropout = 2;
+  auto ldo_settings = [&]() {
+    LdoSetup setup;
+    setup.droop_level = pick(4);
+    setup.headroom = kPlantDropout + pick(7);
+    setup.switch_time = kPlantSwitch + pick(3) * pick(20);
+    setup.vid_min = pick(2) ? 0 : table[0].vid - 30 + pick(40);
+    return setup;
+  };
+  auto random_lane = [&](int core) { set_lane(ctx, core, pick(8) != 0, pick(3) ? 4 + pick(12) : pick(64)); };
+  if (ldo) {
+    const LdoSetup setup = ldo_settings();
+    match_plant(ctx, setup, kPlantDropout);
+    ctx.plants.ldo.switch_cycles = kPlantSwitch;
+    ctx.plants.ldo.fault_sag = 0.5;
+    for (int core = 0; core < kNumCores; ++core) random_lane(core);
+    program_ldo(ctx, setup);
+    ctx.info("LDO control on: droop level %d, headroom %d, switch %d, floor %d", setup.droop_level, setup.headroom,
+             setup.switch_time, setup.vid_min);
+  }
+
   // Regulators and clock generators that hesitate, slew slowly and sometimes answer late
   auto random_plant = [&](Responder& r, bool voltage) {
     const int kind = pick(4);
@@ -1042,7 +1164,36 @@ WK_SCENARIO(droop_random,
       ++retargets;
     }
 
+    // LDO faults of one to a few hundred cycles
+    if (ldo && pick(4000) == 0) inject_faults(ctx, {pick(kNumCores)}, 1 + pick(3) * pick(100));
+
     // One register transfer at a time, some of them illegal
+    if (ldo && !ctx.apb.busy() && pick(60) == 0) {
+      ApbOp op;
+      op.write = true;
+      const LdoSetup setup = ldo_settings();
+      switch (pick(9)) {
+        case 0: op.addr = WK_PCU_LDO_CTRL; op.data = ldo_ctrl_word(pick(10) != 0, setup.droop_level); break;
+        case 1: op.addr = WK_PCU_LDO_HEADROOM; op.data = static_cast<uint32_t>(setup.headroom); break;
+        case 2: op.addr = WK_PCU_LDO_SWITCH; op.data = static_cast<uint32_t>(setup.switch_time); break;
+        case 3: op.addr = WK_PCU_LDO_VID_MIN; op.data = static_cast<uint32_t>(setup.vid_min); break;
+        case 4:
+          op.addr = pick(2) || kNumCores <= 32 ? WK_PCU_LDO_FAULT : WK_PCU_LDO_FAULT_HI;
+          op.data = pick(2) ? 0xFFFFFFFFu : static_cast<uint32_t>(ctx.rng());
+          break;
+        case 5: {
+          const int core = pick(kNumCores);
+          op.addr = WK_PCU_LDO_CORE(core);
+          op.data = ldo_core_word(pick(8) != 0, pick(3) ? 4 + pick(12) : pick(64));
+          break;
+        }
+        case 6: op.write = false; op.addr = WK_PCU_LDO_CORE_STATE(pick(kNumCores)); break;
+        case 7: op.write = false; op.addr = WK_PCU_LDO_HELD_VID(pick(kNumDomains)); break;
+        default: op.write = false; op.addr = pick(2) || kNumCores <= 32 ? WK_PCU_LDO_FAULT : WK_PCU_LDO_FAULT_HI; break;
+      }
+      ++transfers;
+      ctx.apb.push(op);
+    }
     if (!ctx.apb.busy() && pick(20) == 0) {
       ApbOp op;
       const int kind = pick(18);
@@ -1131,5 +1282,11 @@ WK_SCENARIO(droop_random,
   ctx.check(landing->offered > 0 && landing->ramping > 0 && landing->clock > 0,
             "droops did not land on every kind of command");
   ctx.check(landing->timeouts_throttled > 0, "no timeout fell on a throttled domain");
+  if (ldo) {
+    ctx.info("LDO fault edges %llu, LDO events loaded %llu", static_cast<unsigned long long>(ctx.model.ldo().fault_edge_count()),
+             static_cast<unsigned long long>(ctx.model.ldo().events_loaded()));
+    ctx.check(ctx.model.ldo().fault_edge_count() > 0, "no LDO fault edge");
+    report_core_rule(ctx);
+  }
   check_model(ctx, "droop_random");
 }
