@@ -421,6 +421,7 @@ void Model::compare_outputs(const PortSample& s) {
 }
 
 void Model::step(const PortSample& s) {
+  const bool enable_before = dvfs_enable_;
   irq_events_ = 0;
   esc_events_ = 0;
   miss_events_ = stuck_events_ = 0;
@@ -516,8 +517,9 @@ void Model::step(const PortSample& s) {
   esc_status_ |= esc_events_;
   irq_status_ |= irq_events_;
 
-  // Known codes clear once a disabled sequencer has nothing outstanding
-  if (!dvfs_enable_) {
+  // Known codes clear once a disabled sequencer has nothing outstanding. A write of ENABLE 0 acts
+  // on them from the next edge, so they still read 1 in the cycle after the write.
+  if (!enable_before) {
     for (int d = 0; d < kNumDomains; ++d) {
       Sequencer& q = dvfs_[d];
       if (!outstanding(d)) {
