@@ -134,13 +134,15 @@ inline void expect_settled_lanes(Context& ctx, const VfTable& table, const std::
     const int held = regulate ? nominal : 255;
     domain_held[d] = std::min(domain_held[d], held);
 
+    // A regulating lane's bypass count is 0, so it reads switched only with LDO_SWITCH 0
+    const bool switched = !regulate || setup.switch_time == 0;
     const LaneState lane = read_lane(ctx, c);
-    ctx.check(lane.setpoint == setpoint && lane.regulate == regulate && !lane.fault && lane.switched &&
+    ctx.check(lane.setpoint == setpoint && lane.regulate == regulate && !lane.fault && lane.switched == switched &&
                   lane.held == held,
               "%s: core %d (trim %d, N %d) reads setpoint %d, regulate %d, fault %d, switched %d, held %d; "
-              "expected %d, %d, 0, 1, %d",
+              "expected %d, %d, 0, %d, %d",
               when, c, trims[c], nominal, lane.setpoint, lane.regulate, lane.fault, lane.switched, lane.held,
-              setpoint, regulate, held);
+              setpoint, regulate, switched, held);
     const PortSample& s = ctx.last();
     ctx.check(s.ldo_regulate[c] == regulate && s.ldo_vid[c] == setpoint,
               "%s: core %d ports show regulate %d, VID %d; expected %d, %d", when, c,

@@ -1,11 +1,24 @@
 // Full DVFS ramps with retargets and back-pressure
-#include "scenario_util.h"
+#include "ldo_util.h"
 
 WK_SCENARIO(dvfs_ramp, "ramps across every level, retargets mid-ramp, random back-pressure",
             400000) {
   using namespace wk;
   Bringup b;
   bring_up(ctx, b);
+
+  // Optionally with every core's LDO under control, mixed trims
+  const bool ldo = ctx.opt.get_int("ldo", 0) != 0;
+  if (ldo) {
+    LdoSetup setup;
+    setup.switch_time = 20;
+    setup.vid_min = 100;
+    match_plant(ctx, setup);
+    set_lanes(ctx, mixed_trims(setup.headroom));
+    program_ldo(ctx, setup);
+    ctx.info("LDO control on: headroom %d, switch time %d, floor %d", setup.headroom, setup.switch_time,
+             setup.vid_min);
+  }
   if (!wait_domains_at(ctx, b.table, all_levels(0), 3000)) ctx.fail("domains did not reach level 0");
   CommandLog log;
   log.attach(ctx);
@@ -87,4 +100,5 @@ WK_SCENARIO(dvfs_ramp, "ramps across every level, retargets mid-ramp, random bac
            static_cast<unsigned long long>(retargets));
   ctx.check(retargets > 0, "no pass ended during a ramp; the retarget case was missed");
   ctx.check(log.entries.size() > 200, "too few commands (%zu) for a ramp test", log.entries.size());
+  if (ldo) report_core_rule(ctx);
 }
