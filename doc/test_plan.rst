@@ -32,6 +32,16 @@ Checks in every run
      - reference model, ``dvfs`` testbench
    * - No domain's frequency above what its voltage supports, on the plant
      - harness, every cycle
+   * - Every core's LDO plant voltage plus its trim in force supports its
+       domain's ratio, with the trim in force worked out from the ports and
+       the settings written and equal to the model's
+     - harness, every cycle
+   * - A regulating lane never raises its setpoint, and every bypass lasts
+       ``LDO_SWITCH`` cycles
+     - harness, every cycle, and the model
+   * - ``o_ldo_regulate``, ``o_ldo_vid``, the LDO registers and the held-VID
+       wait of the sequencers as the lane rules give them
+     - reference model
    * - Grants never sum above the package budget of the pass that produced
        them, as the capping model gives it in the cycle the pass starts, and
        change at most once after each strobe
@@ -137,6 +147,73 @@ Top-level scenarios
        budget below the sum of minimums
    * - ``cores4_empty_domains``
      - Empty domains at ``NUM_CORES = 4`` never see a command
+   * - ``ldo``
+     - The lane table printed through a rise and a fall, with every settled
+       lane read back
+   * - ``ldo_rise_fall``
+     - The order of a rise (rail, response, rising lanes in bypass for
+       ``LDO_SWITCH`` cycles while the sequencer waits on the held VID, then
+       the frequency) and of a fall (frequency, voltage command, setpoints
+       down without bypass), with mixed trims, at 4, 32 and 64 cores
+   * - ``ldo_trim``
+     - Trim increases and decreases, at the floor, at the edge of re-entry
+       into regulation and in mid-ramp, at 32 and 64 cores
+   * - ``ldo_floor``
+     - The floor clamping at level 0, headroom at and one below its limit,
+       and a rise with clamped setpoints that must complete (L-3)
+   * - ``ldo_reset``
+     - Reset in mid-ramp with lanes regulating, and LDO accesses in the first
+       cycle after reset
+   * - ``ldo_empty``
+     - At ``NUM_CORES = 4`` the empty domains hold 255 and issue nothing
+   * - ``ldo_random``
+     - Random trims, enables, settings, droops, fault pins, clears and levels
+       against the model, at 4, 32 and 64 cores
+   * - ``dvfs_ramp`` with ``--opt ldo=1``
+     - The DVFS ramps with every core's LDO under control
+   * - ``ldo_droop_ramp``
+     - A first droop with no hold in a one-level voltage raise, placed so
+       that the droop bypass starts from 15 edges before the regulator's
+       answer to one edge after it and ends two edges after the answer. Then
+       a fault cleared, a core's ``LDO_CORE.ENABLE`` and the global
+       ``LDO_CTRL.ENABLE`` toggled, and a DVFS fault cleared with a resync
+       shorter than ``LDO_SWITCH``, each around the answer of a raise. Every
+       lane must regulate again exactly at the edge the lane rules give (at
+       the earliest at ``LDO_SWITCH`` edges after its bypass began), the
+       frequency command of the raise must wait until every lane of the
+       domain has served its bypass, and the held VID read just after a
+       global disable must still be the rail VID. The per-core rule must
+       have judged every core at every edge. At 4, 32 and 64 cores (L-1)
+   * - ``ldo_fault``
+     - Fault pins of regulating cores: the throttle is 3 from the fault edge
+       until the bypass has lasted ``LDO_SWITCH`` cycles, exactly, and the
+       lane stays in bypass with its ``LDO_FAULT`` bit set until the clear.
+       ``o_irq``, ``IRQ_STATUS.LDO_FAULT`` and one log entry whose ``TIME``
+       is the edge after the fault edge. A clear with the pin held high, a
+       clear one edge before and at the first edge that sees the pin low, a
+       clear at the fault edge itself, faults 2, 4, 11, 12 and 15 edges into
+       a bypass begun by a trim decrease, a fault in a served bypass and a
+       fault with ``LDO_SWITCH`` 0. At 4, 32 and 64 cores (L-4)
+   * - ``ldo_fault_log``
+     - Two thirds of the cores fault at one edge while sensor faults at every
+       site and spaced stray responses keep the arbiter busy, then eight
+       cores fault at consecutive edges from the highest down, then every
+       chosen core faults with the log three entries short of full. Every
+       fault is logged once, in core order for one edge, ``LOG_DROP`` is
+       unchanged while the log has room, and at the full log only the
+       lowest cores are logged and the rest counted. At 4, 32 and 64 cores
+       (L-5)
+   * - ``droop_bound`` with ``--opt ldo=1``
+     - The crossings of ``droop_bound`` with running sequencers at the boot
+       VID and mixed trims, with droop level 1 and 2. Every core that
+       regulates when a crossing is sampled must be in bypass after the same
+       edge as its throttle, within five edges. The run prints the bypass
+       latency histogram and its worst case
+   * - ``droop_random`` with ``--opt ldo=1``
+     - ``droop_random`` with random LDO settings and lanes, LDO register
+       traffic (settings, trims, enables, fault clears and status reads) and
+       fault pins of 1 to 200 cycles, against the model and the per-core
+       rule at every edge
 
 Unit testbenches
 ----------------
