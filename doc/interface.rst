@@ -1717,7 +1717,8 @@ Requests that meet
        one per cycle at most, as the holding register frees.
    * - ``LDO_SWITCH`` written during a bypass
      - ``W`` is judged against the new value from the next edge on. The count
-       ``B`` is not restarted.
+       ``B`` is not restarted, so lowering the setting shortens a bypass in
+       progress. Change it only while no lane regulates.
 
 Event log and snapshots
 -----------------------
