@@ -15,7 +15,10 @@ module fv_droop_bound
     input vid_t             [NUM_DOMAINS-1:0] i_nominal_vid,
     input domain_mask_t     [  NUM_SITES-1:0] i_site_mask,
     input droop_cfg_t                         i_droop_cfg,
-    input logic             [  NUM_CORES-1:0] i_damp_pulse
+    input logic             [  NUM_CORES-1:0] i_damp_pulse,
+    input logic             [  NUM_CORES-1:0] i_ldo_allow,
+    input logic             [  NUM_CORES-1:0] i_ldo_stall,
+    input throttle_t                          i_ldo_droop_level
 );
 
   localparam int NUM_FLAGS = 2;
@@ -39,6 +42,7 @@ module fv_droop_bound
   logic        [NUM_DOMAINS-1:0] clk_stretch;
   throttle_t   [NUM_DOMAINS-1:0] domain_level;
   logic        [NUM_DOMAINS-1:0] escalate;
+  logic        [  NUM_CORES-1:0] ldo_regulate;
 
   // Units under proof, connected as in the top level
   wk_sense #(
@@ -64,16 +68,20 @@ module fv_droop_bound
       .NUM_SITES(NUM_SITES),
       .NUM_CORES(NUM_CORES)
   ) u_droop (
-      .i_clk          (i_clk),
-      .i_rst_n        (i_rst_n),
-      .i_site_level   (site_level),
-      .i_site_mask    (i_site_mask),
-      .i_cfg          (i_droop_cfg),
-      .i_damp_pulse   (i_damp_pulse),
-      .o_core_throttle(core_throttle),
-      .o_clk_stretch  (clk_stretch),
-      .o_domain_level (domain_level),
-      .o_escalate     (escalate)
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_site_level     (site_level),
+      .i_site_mask      (i_site_mask),
+      .i_cfg            (i_droop_cfg),
+      .i_damp_pulse     (i_damp_pulse),
+      .i_ldo_allow      (i_ldo_allow),
+      .i_ldo_stall      (i_ldo_stall),
+      .i_ldo_droop_level(i_ldo_droop_level),
+      .o_core_throttle  (core_throttle),
+      .o_clk_stretch    (clk_stretch),
+      .o_domain_level   (domain_level),
+      .o_escalate       (escalate),
+      .o_ldo_regulate   (ldo_regulate)
   );
 
   // Calibrate in the rounded form and find the crossing level of each site
@@ -151,6 +159,28 @@ module fv_droop_bound
     end
   end
 
+  // Bypass every core of a domain whose level reached the droop level, with the throttle
+  throttle_t                   droop_level_r;
+  throttle_t [NUM_DOMAINS-1:0] level_r;
+  logic                        bypass_met;
+  logic                        bypass_bound_met;
+
+  always_ff @(posedge i_clk) begin
+    droop_level_r <= i_ldo_droop_level;
+    level_r <= domain_level;
+  end
+
+  always_comb begin
+    bypass_met = 1'b1;
+    bypass_bound_met = 1'b1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (ldo_regulate[c] && droop_level_r != '0) begin
+        if (level_r[core_domain(c, NUM_CORES)] >= droop_level_r) bypass_met = 1'b0;
+        if (need_late_r[core_domain(c, NUM_CORES)] >= droop_level_r) bypass_bound_met = 1'b0;
+      end
+    end
+  end
+
   // Hold the site settings steady and start in reset
   sense_site_cfg_t [  NUM_SITES-1:0] site_cfg_r;
   vid_t            [NUM_DOMAINS-1:0] nominal_vid_r;
@@ -172,10 +202,22 @@ module fv_droop_bound
     end
   end
 
+  a_bound :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || bound_met);
+  a_bypass_bound :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || bypass_bound_met);
+  a_bypass_level :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || bypass_met);
 `else
+  a_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_met)
   else $error("droop bound missed");
+  a_bypass_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_bound_met)
+  else $error("LDO bypass bound missed");
+  a_bypass_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_met)
+  else $error("LDO regulates with its domain at the droop level");
 `endif
 
 endmodule

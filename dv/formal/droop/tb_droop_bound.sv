@@ -18,30 +18,39 @@ module tb_droop_bound;
   domain_mask_t     [  NUM_SITES-1:0] site_mask;
   droop_cfg_t                         droop_cfg;
   logic             [  NUM_CORES-1:0] damp_pulse;
+  logic             [  NUM_CORES-1:0] ldo_allow;
+  logic             [  NUM_CORES-1:0] ldo_stall;
+  throttle_t                          ldo_droop_level;
 
   int                                 crossings;
+  int                                 bypasses;
 
   fv_droop_bound #(
       .NUM_SITES(NUM_SITES),
       .NUM_CORES(NUM_CORES)
   ) u_bound (
-      .i_clk        (clk),
-      .i_rst_n      (rst_n),
-      .i_code       (code),
-      .i_valid      (valid),
-      .i_site_cfg   (site_cfg),
-      .i_fault_cfg  (fault_cfg),
-      .i_nominal_vid(nominal_vid),
-      .i_site_mask  (site_mask),
-      .i_droop_cfg  (droop_cfg),
-      .i_damp_pulse (damp_pulse)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_code           (code),
+      .i_valid          (valid),
+      .i_site_cfg       (site_cfg),
+      .i_fault_cfg      (fault_cfg),
+      .i_nominal_vid    (nominal_vid),
+      .i_site_mask      (site_mask),
+      .i_droop_cfg      (droop_cfg),
+      .i_damp_pulse     (damp_pulse),
+      .i_ldo_allow      (ldo_allow),
+      .i_ldo_stall      (ldo_stall),
+      .i_ldo_droop_level(ldo_droop_level)
   );
 
   always #1 clk = ~clk;
 
   // Pick one of the four gains the proof takes
   function automatic logic [CAL_GAIN_W-1:0] pick_gain();
-    unique case ($urandom_range(3))
+    unique case ($urandom_range(
+        3
+    ))
       0: return 14'h1000;
       1: return 14'h2800;
       2: return 14'h0001;
@@ -56,12 +65,29 @@ module tb_droop_bound;
     end
   end
 
+  // Count allowed cores held in bypass by their domain level, so that a run without one is caught
+  always @(posedge clk) begin
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (rst_n && $past(
+              ldo_allow[c]
+          ) && u_bound.droop_level_r != '0 && u_bound.level_r[core_domain(
+              c, NUM_CORES
+          )] >= u_bound.droop_level_r) begin
+        bypasses++;
+      end
+    end
+  end
+
   initial begin
     crossings = 0;
+    bypasses = 0;
     rst_n = 1'b0;
     code = '0;
     valid = '0;
     damp_pulse = '0;
+    ldo_allow = '0;
+    ldo_stall = '0;
+    ldo_droop_level = '0;
 
     // Hold one set of settings for the run, since the bound assumes them still
     for (int s = 0; s < NUM_SITES; s++) begin
@@ -81,8 +107,8 @@ module tb_droop_bound;
     fault_cfg.miss_limit = FAULT_CNT_W'($urandom_range(2, 16));
     droop_cfg.hold_time = DROOP_TIME_W'($urandom_range(1, 24));
     droop_cfg.esc_time = DROOP_TIME_W'($urandom_range(1, 40));
-    $display("tb_droop_bound: gains %h %h, thresholds %0d %0d", site_cfg[0].gain,
-             site_cfg[1].gain, site_cfg[0].thresh1, site_cfg[0].thresh2);
+    $display("tb_droop_bound: gains %h %h, thresholds %0d %0d", site_cfg[0].gain, site_cfg[1].gain,
+             site_cfg[0].thresh1, site_cfg[0].thresh2);
 
     // Drive codes near the trip points, with misses, stuck runs and resets in traffic
     for (int round = 0; round < RESETS; round++) begin
@@ -98,13 +124,20 @@ module tb_droop_bound;
           end
         end
         damp_pulse <= NUM_CORES'($urandom);
+        ldo_allow  <= NUM_CORES'($urandom) | NUM_CORES'($urandom);
+        ldo_stall  <= ($urandom_range(31) == 0) ? NUM_CORES'($urandom) : '0;
+        if ($urandom_range(999) == 0) ldo_droop_level <= throttle_t'($urandom_range(3));
+        else if (cycle == 0) ldo_droop_level <= throttle_t'($urandom_range(1, 3));
         @(posedge clk);
       end
       $display("tb_droop_bound: round %0d done, %0d crossings so far", round, crossings);
     end
 
     if (crossings < CYCLES / 100) $error("tb_droop_bound: only %0d threshold crossings", crossings);
-    $display("tb_droop_bound: %0d cycles, %0d crossings", CYCLES, crossings);
+    if (bypasses < CYCLES / 100)
+      $error("tb_droop_bound: only %0d cores held in bypass by a droop", bypasses);
+    $display("tb_droop_bound: %0d cycles, %0d crossings, %0d droop bypasses of allowed cores",
+             CYCLES, crossings, bypasses);
     $finish;
   end
 
