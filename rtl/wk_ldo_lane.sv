@@ -113,66 +113,53 @@ module wk_ldo_lane
     past_live_r <= i_rst_n;
   end
 
+  // verilog_format: off
   // Regulation starts only once the switch time is served
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && i_regulate && !$past(
-      i_regulate
-  )) || $past(
-      switched
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && i_regulate && !$past(i_regulate)) || $past(switched))
   else $error("lane entered regulation before its switch time");
 
   // Regulation needs the lane's allowance of the previous edge
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && i_regulate) || $past(
-      o_allow
-  ))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && i_regulate) || $past(o_allow))
   else $error("lane regulates without its allowance");
 
   // A setpoint rise while regulating leaves regulation
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && $past(
-      i_regulate && (setpoint > vid_r)
-  )) || !i_regulate)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && $past(i_regulate && (setpoint > vid_r))) || !i_regulate)
   else $error("lane kept regulating through a setpoint rise");
 
   // The presented setpoint follows S
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !past_live_r || (o_vid == $past(
-      setpoint
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !past_live_r || (o_vid == $past(setpoint)))
   else $error("presented setpoint does not follow S");
 
   // A regulating lane holds the nominal VID of the previous edge
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(past_live_r && i_regulate) || (o_held == $past(
-      i_nominal_vid
-  )))
+      !(past_live_r && i_regulate) || (o_held == $past(i_nominal_vid)))
   else $error("regulating lane holds another nominal VID");
 
   // The held value never rises within the switch time
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && !i_regulate && !$past(
-      switched
-  )) || (o_held <= $past(
-      o_held
-  ) && o_held <= $past(
-      i_nominal_vid
-  )))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && !i_regulate && !$past(switched)) ||
+      ((o_held <= $past(o_held)) && (o_held <= $past(i_nominal_vid))))
   else $error("held VID rose during the switch time");
 
-  // Stall from the fault edge while the switch time is not served
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && $past(
-      fault_edge && !switched
-  )) || stall_r)
-  else $error("fault edge did not stall the core");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && stall_r) || !$past(
-      switched
-  ))
+  // Stall from the fault edge until the switch time is served
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && $past((fault_edge || stall_r) && !switched)) || stall_r)
+  else $error("core not stalled before its switch time");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && stall_r) || !$past(switched))
   else $error("stall outlived the switch time");
 
   // A latched fault keeps the lane out of regulation until cleared
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_regulate && fault_r))
   else $error("lane regulates with a latched fault");
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(past_live_r && $past(
-      fault_r && !(i_fault_clear && !i_fault_sync)
-  )) || fault_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && $past(fault_r && !(i_fault_clear && !i_fault_sync))) || fault_r)
   else $error("fault bit cleared without a clear");
+  // verilog_format: on
 `endif
 
 endmodule
