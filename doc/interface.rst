@@ -1690,6 +1690,12 @@ regulated output at a slew of its own. The only exemption is a core with a
 fault, from the edge at which its pin rises until its bypass has lasted
 ``SW`` cycles, during which it is stalled.
 
+A block reset puts every lane in bypass at its first reset edge and returns
+``LDO_SWITCH`` to 0, so the trim in force is 0 from that edge while the LDOs
+are still on their way to the rail. The rule is therefore not kept for the
+LDOs' switch time after a reset edge unless the clock generators are reset
+with the block, which `Command ports`_ already asks for.
+
 The telemetry unit keeps estimating each core's current at the rail's
 voltage. While cores regulate it therefore overestimates their power by up
 to the share of their trim, which keeps capping on the safe side.
