@@ -1538,9 +1538,11 @@ core sits at the rail, or in regulation at a setpoint below the rail. It also
 tells each sequencer which VID the cores of its domain are known to hold, and
 the sequencer raises the frequency only when they hold the target's VID.
 
-With ``LDO_CTRL.ENABLE`` at 0, which is its reset value, every core is in
-bypass, every held VID reads 255, and the block behaves exactly as release
-1.0 at every other port and register.
+From reset, with ``LDO_CTRL.ENABLE`` left at 0, every core is in bypass,
+every held VID reads 255, and the block behaves exactly as release 1.0 at
+every other port and register. After software clears ``ENABLE``, the held
+VIDs return to 255 once each bypass has lasted ``LDO_SWITCH`` cycles (see
+`Held VID`_).
 
 Ports and settings
 ~~~~~~~~~~~~~~~~~~
