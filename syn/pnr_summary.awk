@@ -93,6 +93,12 @@ part >= 4 && /^port clock latency: / {
   sub(/^port clock latency: /, "", label)
   latency[corner] = label " ps"
 }
+part >= 4 && /^path: ldo / {
+  label = $0
+  sub(/^path: ldo /, "", label)
+  ldo_paths[corner] = ldo_paths[corner] sprintf("\n    %s", label)
+  ldo_count[corner]++
+}
 part >= 4 && /^worst slack min / {
   value[corner, "hold"] = $4
   seen[corner, "hold"] = 1
@@ -152,6 +158,10 @@ END {
     }
     if (ports[name] == "") {
       fail(name " port slack missing from the timing log")
+    }
+    printf "  %s LDO paths%s\n", name, ldo_count[name] == 6 ? ldo_paths[name] : " missing"
+    if (ldo_count[name] != 6) {
+      fail(name " LDO paths missing from the timing log")
     }
   }
   if (failures != "") {

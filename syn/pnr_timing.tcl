@@ -41,6 +41,10 @@ foreach {label delay side} {
   }
 }
 
+# Show the LDO paths: the held VID into the sequencers and the droop bypass
+source [file join [file dirname [info script]] ldo_paths.tcl]
+report_ldo_paths path:
+
 # Show the worst paths each way
 report_checks -path_delay max -group_path_count 5 -format end
 report_checks -path_delay min -group_path_count 5 -format end

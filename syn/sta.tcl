@@ -22,3 +22,7 @@ puts "summary: $corner corner, ideal clock, no parasitics, slack in ps"
 report_worst_slack -max
 report_worst_slack -min
 report_checks -path_delay max -format end -group_path_count 3
+
+# Show the LDO paths: the held VID into the sequencers and the droop bypass
+source [file join [file dirname [info script]] ldo_paths.tcl]
+report_ldo_paths summary:

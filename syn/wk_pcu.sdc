@@ -41,6 +41,7 @@ set_output_delay -max $out_max -clock clk_port_setup [all_outputs]
 set_output_delay -min $out_min -clock clk_port_hold -add_delay [all_outputs]
 set_load 2.0 [all_outputs]
 
-# The thermal trip pin is asynchronous and enters through a two-flop synchronizer,
-# so no timing relation to the clock exists on it.
+# The thermal trip and LDO fault pins are asynchronous and each enters through a
+# two-flop synchronizer, so no timing relation to the clock exists on them.
 set_false_path -from [get_ports i_therm_trip]
+set_false_path -from [get_ports {i_ldo_fault[*]}]
