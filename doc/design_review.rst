@@ -258,3 +258,84 @@ Cases found during design
      - ``cap_enable`` on the default and 64-core builds, ``cap_windup_hold``
        and ``cap_windup_saturate``, and the capping unit's restart
        assertions.
+
+Per-core LDO control
+--------------------
+
+The LDO control of release 1.1 was reviewed in the same way before its RTL
+was written, with the architecture's new section and the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L-1
+     - A droop bypassed a regulating core (setpoint 54, rail 60) during a
+       60-to-70 voltage command. The answer raised the setpoint to 64 while
+       the core was in bypass, the droop ended two edges later, and the lane
+       regulated at 64 with held VID 70 while the core had only reached
+       about 57, so the frequency rose to a level that needs 70. A fault
+       clear, an enable toggle or a short sequencer resync did the same.
+     - high
+     - Every bypass lasts at least ``LDO_SWITCH`` cycles before regulation
+       resumes, whatever its cause, and in those cycles the lane's held VID
+       is the lower of its old value and the nominal VID.
+     - ``ldo_droop_ramp`` at 4, 32 and 64 cores (droops at every phase of
+       the answer, fault clear, enable toggles, resync), with the per-core
+       rule at every edge, and the sequencer proof with two LDO lanes
+       (``make formal``), whose check of the held VID in a bypass fails on
+       this fault.
+   * - L-2
+     - A core regulating at 64 (trim 6, a level that needs 70) goes to
+       bypass for a droop or a DVFS rise. For the switch time it sits between
+       64 and the rail, and a checker that judges a bypassed core at its raw
+       voltage flags it although it is safe, while a checker that leaves the
+       bypass case out misses L-1.
+     - medium
+     - The trim in force is the regulating trim, the trim of the last
+       regulating cycle during the first ``LDO_SWITCH`` cycles of a bypass,
+       and 0 afterwards. The specification states it once, under the per-core
+       voltage invariant.
+     - The per-core rule in the harness, computed from the observed ports
+       and written trims, and the trim in force of the reference model,
+       compared at every edge of every scenario with LDO control on.
+       ``ldo_selftest`` shows that the rule flags a core judged with the
+       wrong trim.
+   * - L-3
+     - With ``VID[0]`` 40, trim 6, headroom 4 and floor 38, the setpoint
+       clamps to 38 with 2 codes of real headroom, and the LDO drops out and
+       faults at every visit to level 0. With the trim equal to the headroom,
+       every first droop drops the LDO out before the bypass of edge 5 and
+       latches a fault. A lane whose clamped setpoint did not move on a rise
+       never updated its held value, so the sequencer waited forever.
+     - medium
+     - A lane regulates only while ``N - S >= LDO_HEADROOM``, which software
+       sets to the dropout plus the depth of a first droop. While a lane
+       regulates its held value follows ``N`` at every edge.
+     - ``ldo_floor`` at 4, 32 and 64 cores: the floor clamping at level 0,
+       the headroom at and one below its limit, and a rise with a clamped
+       setpoint that completes.
+   * - L-4
+     - An overcurrent sags a regulating core below its requirement. The
+       synchronizer, the latch and the switch time leave it there for about
+       19 cycles at full frequency, and the site sensors, which watch the
+       rail, do not react.
+     - medium
+     - The fault forces the core's throttle to level 3 from the edge it
+       latches until its bypass has lasted ``LDO_SWITCH`` cycles.
+     - ``ldo_fault`` at 4, 32 and 64 cores, which checks the stall edge by
+       edge, the bypass, the sticky bit, the log entry and the interrupt.
+   * - L-5
+     - Eight cores fault at one edge while other sources keep the arbiter
+       busy. Loading one event per cycle into a holding register that is
+       still full drops seven of them.
+     - medium
+     - A pending mask holds every fault not yet logged, and the lowest core
+       is loaded only when the holding register is empty or being taken.
+       The LDO unit is a new event source at the end of the arbiter order.
+     - ``ldo_fault_log`` at 4, 32 and 64 cores.
