@@ -1723,6 +1723,10 @@ Requests that meet
    * - Several fault edges at one edge
      - Each core joins the pending mask, and each is logged in core order,
        one per cycle at most, as the holding register frees.
+   * - Fault edge of a core that is still in the pending mask (its earlier
+       fault cleared by software before its event was loaded)
+     - The core stays in the mask once, so the two faults give one log
+       event. ``IRQ_STATUS.LDO_FAULT`` is set at both fault edges.
    * - ``LDO_SWITCH`` written during a bypass
      - ``W`` is judged against the new value from the next edge on. The count
        ``B`` is not restarted, so lowering the setting shortens a bypass in
