@@ -631,6 +631,9 @@ class Bench {
     }
     dut_->i_fault_clear = in.fault_clear;
     dut_->i_stray_clear = in.stray_clear;
+
+    // No LDO regulates here, so every domain's held VID limits nothing
+    for (int d = 0; d < kDomains; ++d) put_bits(dut_->i_held_vid, d * 8, 8, 0xFF);
     dut_->i_vr_cmd_ready = in.ready[kVr];
     dut_->i_cg_cmd_ready = in.ready[kCg];
     dut_->i_vr_rsp_valid = in.rsp_valid[kVr];
