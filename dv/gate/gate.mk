@@ -110,8 +110,10 @@ endef
 $(GATE_DIR)/%/eq/pass: $(GATE_DIR)/%/synth/net.v $(GATE_DIR)/%/ref/ref.v
 	$(call gate_prove,$(@D),$(GATE_DIR)/$*/ref,$<,$(GATE_DIR)/$*/synth/stages,$$(cat $(GATE_DIR)/$*/synth/cells.txt),$(GATE_TOP_$*))
 
-# Write the reference of the routed netlist from the sources that layout took
-$(ROUTED_DIR)/ref/ref.v: $(wildcard $(ROUTED_FILES))
+# Write the reference of the routed netlist from the sources that layout took.
+# It follows the netlist, not the file list, because make would copy the list
+# afresh from newer RTL and prove the layout against sources that it never read.
+$(ROUTED_DIR)/ref/ref.v: $(wildcard $(ROUTED_NETLIST))
 	@test -f $(ROUTED_FILES) || { echo "gate: no layout file list at $(ROUTED_FILES)"; exit 1; }
 	@mkdir -p $(@D)
 	@echo "gate: reference of the routed netlist, from $(ROUTED_FILES)"
