@@ -157,13 +157,14 @@ Top-level scenarios
        down without bypass), with mixed trims, at 4, 32 and 64 cores
    * - ``ldo_trim``
      - Trim increases and decreases, at the floor, at the edge of re-entry
-       into regulation and in mid-ramp, at 32 and 64 cores
+       into regulation and in mid-ramp, at 4, 32 and 64 cores
    * - ``ldo_floor``
      - The floor clamping at level 0, headroom at and one below its limit,
-       and a rise with clamped setpoints that must complete (L-3)
+       and a rise with clamped setpoints that must complete, at 4, 32 and
+       64 cores (L-3)
    * - ``ldo_reset``
      - Reset in mid-ramp with lanes regulating, and LDO accesses in the first
-       cycle after reset
+       cycle after reset, at 4, 32 and 64 cores
    * - ``ldo_empty``
      - At ``NUM_CORES = 4`` the empty domains hold 255 and issue nothing
    * - ``ldo_random``
