@@ -6,8 +6,9 @@ Winkler-PCU is a droop-response and power-capping controller for a CPU of
 sensor at every site each cycle, throttles the cores of the affected domains
 within five cycles of a first droop, divides a package power budget among the
 cores once every control period, and steps each domain's voltage and frequency
-through a regulator and a clock generator in a safe order. Software programs
-and observes it through an APB4 slave.
+through a regulator and a clock generator in a safe order. From release 1.1 it
+also drives the integrated LDO of every core, which can hold the core below
+its domain's rail. Software programs and observes it through an APB4 slave.
 
 This document specifies what you see at the ports and in the registers. It is
 complete enough to write a reference model from. Names in ``code`` are port,
@@ -1538,11 +1539,21 @@ core sits at the rail, or in regulation at a setpoint below the rail. It also
 tells each sequencer which VID the cores of its domain are known to hold, and
 the sequencer raises the frequency only when they hold the target's VID.
 
-From reset, with ``LDO_CTRL.ENABLE`` left at 0, every core is in bypass,
-every held VID reads 255, and the block behaves exactly as release 1.0 at
-every other port and register. After software clears ``ENABLE``, the held
-VIDs return to 255 once each bypass has lasted ``LDO_SWITCH`` cycles (see
-`Held VID`_).
+``LDO_CTRL.ENABLE`` is 0 after reset. Every core is then in bypass and every
+held VID reads 255, so the sequencers never wait on the LDOs, while
+``o_ldo_vid`` still presents each core's setpoint. When software clears
+``ENABLE`` later, every lane is in bypass from the edge after the write, and
+the held VIDs return to 255 once each bypass has lasted ``LDO_SWITCH`` cycles
+(see `Held VID`_).
+
+With LDO control off and every ``i_ldo_fault`` pin low, the block behaves as
+release 1.0 at every port and register outside the LDO ones, except that
+``BUILD`` reads release 1.1 and bit 11 of ``IRQ_ENABLE`` can be written. The
+fault pins are watched even with LDO control off. A fault then sets its
+``LDO_FAULT`` bit and ``IRQ_STATUS.LDO_FAULT`` and logs an event as described
+in `LDO faults`_. It stalls the core only if the lane's bypass has not yet
+lasted ``LDO_SWITCH`` cycles at its fault edge (rule 6 of `Lane rules`_), so
+with LDO control never enabled no fault stalls a core.
 
 Ports and settings
 ~~~~~~~~~~~~~~~~~~
@@ -1557,13 +1568,15 @@ value ``Y`` seen at an edge is the pin as sampled two edges earlier.
 The LDO settings are the global enable, ``LDO_HEADROOM`` (``HR``),
 ``LDO_SWITCH`` (``SW``, cycles), ``LDO_VID_MIN`` (``F``),
 ``LDO_CTRL.DROOP_LEVEL`` (``DL``), and per core ``LDO_CORE.ENABLE`` and
-``LDO_CORE.TRIM`` (``T``). They are not shadowed and take effect at the edge
-of the write. Each setting either moves a lane to bypass or lowers its
-setpoint, and every rise of a core's voltage goes through bypass, so none
-needs a commit. Set ``SW`` to at least the switch time of the LDO, the
-cycles it takes to bring the core to the rail once bypass starts, and
-``HR`` to the LDO's dropout plus the depth that a first droop reaches before
-the bypass of edge 5 takes effect.
+``LDO_CORE.TRIM`` (``T``). They are not shadowed. A write changes its
+setting at the edge that completes it, and the lanes use the new value from
+the next edge on. No setting needs a commit, because a change either lowers
+a core's voltage or raises it through bypass.
+
+Set ``SW`` to at least the switch time of the LDO, which is the number of
+cycles it takes to bring the core to the rail once bypass starts. Set ``HR``
+to the LDO's dropout plus the depth that a first droop reaches before the
+bypass of edge 5 takes effect.
 
 Lane rules
 ~~~~~~~~~~
@@ -1602,8 +1615,8 @@ The edge then updates the lane:
 5. ``X`` becomes 1 when ``Y`` is 1, and 0 when software clears it by a write
    of 1 to its bit in ``LDO_FAULT`` while ``Y`` is 0. The edge at which ``X``
    goes from 0 to 1 is called the fault edge of the core.
-6. ``Z`` becomes 1 at a fault edge and stays 1 while ``W`` does not hold. It
-   becomes 0 at the first edge at which ``W`` holds, fault edge or not.
+6. ``Z`` becomes 1 when ``W`` does not hold and either the edge is a fault
+   edge or ``Z`` is 1. Otherwise it becomes 0.
 
 A regulating lane whose setpoint falls therefore keeps regulating and takes
 the new setpoint at the same edge. A regulating lane whose setpoint rises,
@@ -1612,8 +1625,8 @@ presented, and it regulates again at the first edge at which the bypass has
 lasted ``SW`` cycles and ``A`` and the droop allow it. Every bypass, whatever
 its cause, lasts at least ``SW`` cycles, so entering regulation only ever
 lowers a core from the rail. A lane that leaves regulation at edge ``k`` can
-regulate again at edge ``k + SW`` at the earliest. A lane out of reset has
-served its switch time.
+regulate again at edge ``k + SW`` at the earliest, or at edge ``k + 1`` when
+``SW`` is 0. A lane out of reset has served its switch time.
 
 Held VID
 ~~~~~~~~
@@ -1669,6 +1682,7 @@ at that edge join the mask after the choice, so a fault enters the holding
 register one edge after its fault edge at the earliest. No LDO event is lost
 at the holding register, and several cores that fault at one edge are logged
 in core order. An event can still be dropped at a full log, as any other.
+Reset empties the pending mask.
 
 Per-core voltage invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1680,17 +1694,21 @@ each core's voltage sufficient for its domain's ratio. A core at voltage
 
 - while the lane regulates, the trim from which its presented setpoint was
   made, that is, ``T`` as it was before the edge that set ``V``;
-- in the first ``SW`` cycles of a bypass, the trim in force in the last cycle
-  in which the lane regulated. This is the smaller trim after a decrease that
-  did not move a setpoint held at the floor;
+- in the first ``SW`` cycles of a bypass (``B`` from 1 to ``SW``), the trim
+  in force in the last cycle in which the lane regulated;
 - otherwise 0.
 
+A trim decrease that leaves a setpoint held at the floor does not end
+regulation, so the smaller trim is in force from the edge after the write
+and is the one that a later bypass keeps.
+
 The rule holds for an LDO that regulates at ``o_ldo_vid`` while
-``o_ldo_regulate`` is high, reaches the rail within ``SW`` cycles of entering
-bypass, needs the rail at least its dropout above its setpoint, and moves its
-regulated output at a slew of its own. The only exemption is a core with a
-fault, from the edge at which its pin rises until its bypass has lasted
-``SW`` cycles, during which it is stalled.
+``o_ldo_regulate`` is high, moves its regulated output at a slew of its own,
+reaches the rail within ``SW`` cycles of entering bypass, and needs no more
+than ``HR`` codes of rail above its setpoint. The only exemption is a core
+whose fault pin rose, from the first edge that samples the pin high until
+its bypass has lasted ``SW`` cycles. The core is stalled from its fault edge,
+two edges after that sample, to the end of the exemption.
 
 A block reset puts every lane in bypass at its first reset edge and returns
 ``LDO_SWITCH`` to 0, so the trim in force is 0 from that edge while the LDOs
