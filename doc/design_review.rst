@@ -285,11 +285,15 @@ was written, with the architecture's new section and the requirements.
      - Every bypass lasts at least ``LDO_SWITCH`` cycles before regulation
        resumes, whatever its cause, and in those cycles the lane's held VID
        is the lower of its old value and the nominal VID.
-     - ``ldo_droop_ramp`` at 4, 32 and 64 cores (droops at every phase of
-       the answer, fault clear, enable toggles, resync), with the per-core
-       rule at every edge, and the sequencer proof with two LDO lanes
-       (``make formal``), whose check of the held VID in a bypass fails on
-       this fault.
+     - ``default.ldo_droop_ramp.1``, ``cores4.ldo_droop_ramp.1`` and
+       ``cores64.ldo_droop_ramp.1`` start a droop bypass from 15 edges
+       before the answer of a raise to one edge after it, and place a fault
+       clear, core and global enable toggles and a short resync around the
+       answer, with the per-core rule judged at every edge. The ``ldo`` task
+       of the sequencer proof (``make formal``) proves that a lane regulates
+       again only after ``LDO_SWITCH`` cycles of bypass and that its held
+       VID does not rise within them. Its induction step fails on the second
+       check when the held VID follows the nominal VID in a bypass.
    * - L-2
      - A core regulating at 64 (trim 6, a level that needs 70) goes to
        bypass for a droop or a DVFS rise. For the switch time it sits between
@@ -304,8 +308,11 @@ was written, with the architecture's new section and the requirements.
      - The per-core rule in the harness, computed from the observed ports
        and written trims, and the trim in force of the reference model,
        compared at every edge of every scenario with LDO control on.
-       ``ldo_selftest`` shows that the rule flags a core judged with the
-       wrong trim.
+       ``default.ldo_selftest.1`` shows that the rule stays quiet for a core
+       that rises to the rail in the first ``LDO_SWITCH`` cycles of a bypass
+       with its last trim in force, and flags a core still below the rail
+       after them and one that regulates below the nominal VID less its
+       trim.
    * - L-3
      - With ``VID[0]`` 40, trim 6, headroom 4 and floor 38, the setpoint
        clamps to 38 with 2 codes of real headroom, and the LDO drops out and
@@ -317,9 +324,12 @@ was written, with the architecture's new section and the requirements.
      - A lane regulates only while ``N - S >= LDO_HEADROOM``, which software
        sets to the dropout plus the depth of a first droop. While a lane
        regulates its held value follows ``N`` at every edge.
-     - ``ldo_floor`` at 4, 32 and 64 cores: the floor clamping at level 0,
-       the headroom at and one below its limit, and a rise with a clamped
-       setpoint that completes.
+     - ``default.ldo_floor.1``, ``cores4.ldo_floor.1`` and
+       ``cores64.ldo_floor.1`` run the floor clamping at level 0, the
+       headroom at and one below its limit, and a rise with a clamped
+       setpoint that must complete. The first-droop case rests on the value
+       software gives ``LDO_HEADROOM`` and is not tested, because the LDO
+       plant of the harness sees no droop on its rail.
    * - L-4
      - An overcurrent sags a regulating core below its requirement. The
        synchronizer, the latch and the switch time leave it there for about
@@ -328,8 +338,9 @@ was written, with the architecture's new section and the requirements.
      - medium
      - The fault forces the core's throttle to level 3 from the edge it
        latches until its bypass has lasted ``LDO_SWITCH`` cycles.
-     - ``ldo_fault`` at 4, 32 and 64 cores, which checks the stall edge by
-       edge, the bypass, the sticky bit, the log entry and the interrupt.
+     - ``default.ldo_fault.1``, ``cores4.ldo_fault.1`` and
+       ``cores64.ldo_fault.1`` check the stall edge by edge, the bypass, the
+       sticky bit, the log entry and the interrupt.
    * - L-5
      - Eight cores fault at one edge while other sources keep the arbiter
        busy. Loading one event per cycle into a holding register that is
@@ -338,4 +349,7 @@ was written, with the architecture's new section and the requirements.
      - A pending mask holds every fault not yet logged, and the lowest core
        is loaded only when the holding register is empty or being taken.
        The LDO unit is a new event source at the end of the arbiter order.
-     - ``ldo_fault_log`` at 4, 32 and 64 cores.
+     - ``default.ldo_fault_log.1``, ``cores4.ldo_fault_log.1`` and
+       ``cores64.ldo_fault_log.1`` fault many cores at one edge while sensor
+       faults and stray responses keep the arbiter busy, and check that
+       every fault is logged once, in core order.
