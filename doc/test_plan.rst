@@ -164,14 +164,17 @@ Top-level scenarios
        64 cores (L-3)
    * - ``ldo_reset``
      - Reset in mid-ramp with lanes regulating, and LDO accesses in the first
-       cycle after reset, at 4, 32 and 64 cores
+       cycle after reset, at 4, 32 and 64 cores. The LDO plant reaches the
+       rail at once here, because reset returns ``LDO_SWITCH`` to 0 and the
+       per-core rule is not kept over a reset for a slower LDO
    * - ``ldo_empty``
      - At ``NUM_CORES = 4`` the empty domains hold 255 and issue nothing
    * - ``ldo_random``
      - Random trims, enables, settings, droops, fault pins, clears and levels
        against the model, at 4, 32 and 64 cores
    * - ``dvfs_ramp`` with ``--opt ldo=1``
-     - The DVFS ramps with every core's LDO under control
+     - The DVFS ramps with LDO control on and mixed trims, about one core in
+       eight left in bypass by its own enable
    * - ``ldo_droop_ramp``
      - A first droop with no hold in a one-level voltage raise, placed so
        that the droop bypass starts from 15 edges before the regulator's
@@ -179,11 +182,12 @@ Top-level scenarios
        a fault cleared, a core's ``LDO_CORE.ENABLE`` and the global
        ``LDO_CTRL.ENABLE`` toggled, and a DVFS fault cleared with a resync
        shorter than ``LDO_SWITCH``, each around the answer of a raise. Every
-       lane must regulate again exactly at the edge the lane rules give (at
-       the earliest at ``LDO_SWITCH`` edges after its bypass began), the
-       frequency command of the raise must wait until every lane of the
-       domain has served its bypass, and the held VID read just after a
-       global disable must still be the rail VID. The per-core rule must
+       lane must regulate again exactly at the edge the lane rules give.
+       After the resync, whose end the scenario does not predict, it must
+       only not regulate before ``LDO_SWITCH`` edges of bypass. The frequency
+       command of the raise must wait until every lane of the domain has
+       served its bypass, and the held VID read just after a global disable
+       must still be the rail VID. The per-core rule must
        have judged every core at every edge. At 4, 32 and 64 cores (L-1)
    * - ``ldo_fault``
      - Fault pins of regulating cores: the throttle is 3 from the fault edge
@@ -196,25 +200,40 @@ Top-level scenarios
        a bypass begun by a trim decrease, a fault in a served bypass and a
        fault with ``LDO_SWITCH`` 0. At 4, 32 and 64 cores (L-4)
    * - ``ldo_fault_log``
-     - Two thirds of the cores fault at one edge while sensor faults at every
-       site and spaced stray responses keep the arbiter busy, then eight
-       cores fault at consecutive edges from the highest down, then every
-       chosen core faults with the log three entries short of full. Every
-       fault is logged once, in core order for one edge, ``LOG_DROP`` is
+     - Two thirds of the cores (all four at ``NUM_CORES = 4``) fault at one
+       edge while sensor faults at every site and spaced stray responses keep
+       the arbiter busy, then eight cores (four at ``NUM_CORES = 4``) fault
+       at consecutive edges from the highest down, then every chosen core
+       faults with the log three entries short of full. Every fault is
+       logged once, in core order for the faults of one edge, ``LOG_DROP`` is
        unchanged while the log has room, and at the full log only the
        lowest cores are logged and the rest counted. At 4, 32 and 64 cores
        (L-5)
    * - ``droop_bound`` with ``--opt ldo=1``
      - The crossings of ``droop_bound`` with running sequencers at the boot
-       VID and mixed trims, with droop level 1 and 2. Every core that
-       regulates when a crossing is sampled must be in bypass after the same
-       edge as its throttle, within five edges. The run prints the bypass
-       latency histogram and its worst case
+       VID and mixed trims, with droop level 1, and also 2 on the default
+       build. Every core that regulates when a crossing is sampled must be
+       in bypass after the same edge as its throttle, within five edges. The
+       run prints the bypass latency histogram and its worst case
    * - ``droop_random`` with ``--opt ldo=1``
      - ``droop_random`` with random LDO settings and lanes, LDO register
        traffic (settings, trims, enables, fault clears and status reads) and
-       fault pins of 1 to 200 cycles, against the model and the per-core
+       fault pins of 1 to 199 cycles, against the model and the per-core
        rule at every edge
+   * - ``ldo_selftest``
+     - The per-core rule and the bypass checks of the harness fed with
+       fabricated samples. A core at its setpoint with the trim that setpoint
+       was made from, and one in the first ``LDO_SWITCH`` cycles of a bypass
+       with its last trim in force, must pass. A smaller trim than the
+       setpoint needs, regulation again after three bypass cycles with
+       ``LDO_SWITCH`` 8, a setpoint raised while regulating, and a core still
+       below the rail after ``LDO_SWITCH`` cycles must each be reported. A
+       faulted core that sags inside its exemption must not be reported
+
+The LDO plant of the harness sits on the regulator plant's rail, which
+carries no package droop, and no scenario turns on its fault on dropout. A
+dropout during a first droop, which ``LDO_HEADROOM`` is there to prevent, is
+therefore not exercised, and the second case of L-3 rests on the setting alone.
 
 Unit testbenches
 ----------------
@@ -476,7 +495,10 @@ Each scenario prints what it reached. The points that the suite must reach
 are every site level and domain level, escalation to level 3 from level 1 and
 from level 2, a release from every level, each fault cause, each decision rule
 of the sequencers, a retarget while each kind of command is in flight, a
-scaled pass, a pass with every core boosting, and each ``PSLVERR`` case.
+sequencer waiting on the held VID, a scaled pass, a pass with every core
+boosting, each ``PSLVERR`` case, every cause of an LDO bypass, a return to
+regulation after a setpoint rise, a droop, a fault clear and an enable, and an
+LDO fault edge that leaves two or more cores pending.
 ``make coverage`` counts each of them as a cover property (see `Coverage`_).
 
 Coverage
@@ -669,9 +691,15 @@ reads the count from there.
    * - DVFS sequencer
      - Every decision rule (ratio and VID resynchronization, raise with the
        ratio first and with the VID first, lower, VID only, at target, held
-       by owed answers), a retarget while a regulator command and while a
-       clock command is in flight, each of the six fault causes, a fault
-       clear, and a stray answer on each port
+       by owed answers, waiting on the held VID), a retarget while a
+       regulator command and while a clock command is in flight, each of the
+       six fault causes, a fault clear, and a stray answer on each port
+   * - LDO lane
+     - A bypass for each cause (setpoint rise, droop, fault, global and core
+       disable, lost headroom, sequencer not ready), and a return to
+       regulation after a setpoint rise, a droop, a fault clear and an enable
+   * - LDO unit
+     - A fault edge that leaves two or more cores pending
    * - Allocator
      - A filled pass, a scaled pass, a pass with every core boosting, and a
        pass that admits a boost
