@@ -286,10 +286,11 @@ was written, with the architecture's new section and the requirements.
        resumes, whatever its cause, and in those cycles the lane's held VID
        is the lower of its old value and the nominal VID.
      - ``default.ldo_droop_ramp.1``, ``cores4.ldo_droop_ramp.1`` and
-       ``cores64.ldo_droop_ramp.1`` start a droop bypass from 15 edges
-       before the answer of a raise to one edge after it, and place a fault
-       clear, core and global enable toggles and a short resync around the
-       answer, with the per-core rule judged at every edge. The ``ldo`` task
+       ``cores64.ldo_droop_ramp.1`` start a droop bypass 15, 12, 11, 8, 4,
+       2 or 1 edges before the answer of a raise, at it, or one edge after
+       it, and place a fault clear, core and global enable toggles and a
+       short resync around the answer, with the per-core rule judged at
+       every edge. The ``ldo`` task
        of the sequencer proof (``make formal``) proves that a lane regulates
        again only after ``LDO_SWITCH`` cycles of bypass and that its held
        VID does not rise within them. Its induction step fails on the second

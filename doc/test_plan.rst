@@ -177,17 +177,17 @@ Top-level scenarios
        eight left in bypass by its own enable
    * - ``ldo_droop_ramp``
      - A first droop with no hold in a one-level voltage raise, placed so
-       that the droop bypass starts from 15 edges before the regulator's
-       answer to one edge after it and ends two edges after the answer. Then
-       a fault cleared, a core's ``LDO_CORE.ENABLE`` and the global
-       ``LDO_CTRL.ENABLE`` toggled, and a DVFS fault cleared with a resync
-       shorter than ``LDO_SWITCH``, each around the answer of a raise. Every
-       lane must regulate again exactly at the edge the lane rules give.
-       After the resync, whose end the scenario does not predict, it must
-       only not regulate before ``LDO_SWITCH`` edges of bypass. The frequency
-       command of the raise must wait until every lane of the domain has
-       served its bypass, and the held VID read just after a global disable
-       must still be the rail VID. The per-core rule must
+       that the droop bypass starts 15, 12, 11, 8, 4, 2 or 1 edges before the
+       regulator's answer, at it, or one edge after it, and ends two edges
+       after the answer. Then a fault cleared, a core's ``LDO_CORE.ENABLE``
+       and the global ``LDO_CTRL.ENABLE`` toggled, and a DVFS fault cleared
+       with a resync shorter than ``LDO_SWITCH``, each around the answer of
+       a raise. Every lane must regulate again exactly at the edge the lane
+       rules give. After the resync, whose end the scenario does not
+       predict, it must only not regulate before ``LDO_SWITCH`` edges of
+       bypass. The frequency command of the raise must wait until every lane
+       of the domain has served its bypass, and the held VID read just after
+       a global disable must still be the rail VID. The per-core rule must
        have judged every core at every edge. At 4, 32 and 64 cores (L-1)
    * - ``ldo_fault``
      - Fault pins of regulating cores: the throttle is 3 from the fault edge
