@@ -1563,7 +1563,9 @@ regulates and low in bypass. ``o_ldo_vid`` is the setpoint, in the same VID
 code and step as the regulator's, and it is presented in bypass too.
 ``i_ldo_fault`` reports a loss of regulation or an overcurrent. It is
 asynchronous and passes through a two-flop synchronizer, so the synchronized
-value ``Y`` seen at an edge is the pin as sampled two edges earlier.
+value ``Y`` seen at an edge is the pin as sampled two edges earlier. A sample
+taken at a reset edge counts as 0, so a pin that is high through reset gives
+its fault edge at the edge that ends cycle 2.
 
 The LDO settings are the global enable, ``LDO_HEADROOM`` (``HR``),
 ``LDO_SWITCH`` (``SW``, cycles), ``LDO_VID_MIN`` (``F``),
