@@ -1694,11 +1694,11 @@ each core's voltage sufficient for its domain's ratio. A core at voltage
 ``U`` with trim in force ``t`` supports the domain's present ratio when
 ``U + t`` supports it. The trim in force is as follows:
 
-- while the lane regulates, the trim from which its presented setpoint was
-  made, that is, ``T`` as it was before the edge that set ``V``;
-- in the first ``SW`` cycles of a bypass (``B`` from 1 to ``SW``), the trim
-  in force in the last cycle in which the lane regulated;
-- otherwise 0.
+- While the lane regulates, it is the trim from which its presented setpoint
+  was made, that is, ``T`` as it was before the edge that set ``V``.
+- In the first ``SW`` cycles of a bypass (``B`` from 1 to ``SW``), it is the
+  trim in force in the last cycle in which the lane regulated.
+- Otherwise it is 0.
 
 A trim decrease that leaves a setpoint held at the floor does not end
 regulation, so the smaller trim is in force from the edge after the write
