@@ -1696,8 +1696,8 @@ each core's voltage sufficient for its domain's ratio. A core at voltage
 
 - While the lane regulates, it is the trim from which its presented setpoint
   was made, that is, ``T`` as it was before the edge that set ``V``.
-- In the first ``SW`` cycles of a bypass (``B`` from 1 to ``SW``), it is the
-  trim in force in the last cycle in which the lane regulated.
+- In the first ``SW`` cycles of a bypass, it is the trim in force in the
+  last cycle in which the lane regulated.
 - Otherwise it is 0.
 
 A trim decrease that leaves a setpoint held at the floor does not end
