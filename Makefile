@@ -205,11 +205,12 @@ measure:
 # Structural check of the default build; the macro models are simulation-only, so they
 # are read as trusted files and left out of the checked list
 ELAB_MODELS := $(wildcard rtl/models/*.sv)
+SYNTH_BUILD ?= default
 elab: $(BUILD)/elab/elab.ok
 
 $(BUILD)/elab/design.f: $(RTL_SOURCES)
 	@mkdir -p $(@D)
-	@grep -v '^-F' rtl/builds/default.f > $@ || true
+	@grep -v '^-F' rtl/builds/$(SYNTH_BUILD).f > $@ || true
 	@awk '/^[[:space:]]*($$|\/\/|#)/ || /models\// { next } /^[-+]/ { print; next } \
 	  { print "$(ROOT)/rtl/" $$1 }' rtl/wk_pcu.f >> $@
 
@@ -220,10 +221,11 @@ $(BUILD)/elab/elab.ok: $(BUILD)/elab/design.f
 	@echo "elab: no latch, loop, undriven or multiply driven net"
 	@touch $@
 
-# Synthesis of the default build at the slow corner
+# Synthesis of one build at the slow corner, the default one unless SYNTH_BUILD
+# names another; give each build its own BUILD, since design.f keeps the first
 synth: $(BUILD)/elab/design.f
 	@mkdir -p $(BUILD)/synth
-	@echo "synth: $(TOP) default build, slow corner"
+	@echo "synth: $(TOP) $(SYNTH_BUILD) build, slow corner"
 	@$(SYNTHESIS) $(SYNTH_SCRIPT) $< $(ROOT)/syn/wk_pcu.sdc $(BUILD)/synth $(JOBS) \
 	  > $(BUILD)/synth/synth.log 2>&1 || { tail -30 $(BUILD)/synth/synth.log; echo "synth: FAILED"; exit 1; }
 	@$(SYNTH_SUMMARY) $(BUILD)/synth/synth.log > $(BUILD)/synth/summary.txt
