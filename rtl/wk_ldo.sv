@@ -110,10 +110,13 @@ module wk_ldo
   assign o_event_core  = lowest_index;
 
 `ifndef SYNTHESIS
-  logic                 past_live_r;
-  logic                 held_within;
-  logic [NUM_CORES-1:0] offer_bit;
-  logic [NUM_CORES-1:0] below_offer;
+  logic                   past_live_r;
+  logic                   held_within;
+  logic [NUM_DOMAINS-1:0] domain_used;
+  logic [NUM_DOMAINS-1:0] held_found;
+  logic [NUM_DOMAINS-1:0] held_exact;
+  logic [  NUM_CORES-1:0] offer_bit;
+  logic [  NUM_CORES-1:0] below_offer;
 
   always_ff @(posedge i_clk) begin
     past_live_r <= i_rst_n;
@@ -131,6 +134,25 @@ module wk_ldo
   // A domain's held VID is never above what any of its cores hold
   assert property (@(posedge i_clk) disable iff (!i_rst_n) held_within)
   else $error("domain held VID above a lane's held value");
+
+  // Look for a lane that holds its domain's held VID
+  always_comb begin
+    domain_used = '0;
+    held_found  = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      domain_used[core_domain(c, NUM_CORES)] = 1'b1;
+      if (held[c] == o_held_vid[core_domain(c, NUM_CORES)]) begin
+        held_found[core_domain(c, NUM_CORES)] = 1'b1;
+      end
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      held_exact[d] = domain_used[d] ? held_found[d] : (o_held_vid[d] == HELD_NONE);
+    end
+  end
+
+  // A domain's held VID is held by one of its lanes, or is 255 with no cores
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) held_exact == '1)
+  else $error("domain held VID is not the lowest held value of its lanes");
 
   // Every fault edge joins the mask
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !past_live_r || (($past(

@@ -108,9 +108,23 @@ module wk_ldo_lane
 
 `ifndef SYNTHESIS
   logic past_live_r;
+  int   nominal_less_trim;
+  vid_t expected_setpoint;
 
   always_ff @(posedge i_clk) begin
     past_live_r <= i_rst_n;
+  end
+
+  // Form S from the settings and the nominal VID
+  always_comb begin
+    nominal_less_trim = int'(i_nominal_vid) - int'(i_core_cfg.trim);
+    if (nominal_less_trim < 0) begin
+      nominal_less_trim = 0;
+    end
+    expected_setpoint = vid_t'(nominal_less_trim);
+    if (i_cfg.vid_min > expected_setpoint) begin
+      expected_setpoint = i_cfg.vid_min;
+    end
   end
 
   // verilog_format: off
@@ -131,7 +145,7 @@ module wk_ldo_lane
 
   // The presented setpoint follows S
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !past_live_r || (o_vid == $past(setpoint)))
+      !past_live_r || (o_vid == $past(expected_setpoint)))
   else $error("presented setpoint does not follow S");
 
   // A regulating lane holds the nominal VID of the previous edge
@@ -145,6 +159,23 @@ module wk_ldo_lane
       ((o_held <= $past(o_held)) && (o_held <= $past(i_nominal_vid))))
   else $error("held VID rose during the switch time");
 
+  // A bypass that has served its switch time holds nothing
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && !i_regulate && $past(bypass_count >= i_cfg.switch_time)) ||
+      (o_held == HELD_NONE))
+  else $error("bypassed lane still holds a VID after its switch time");
+
+  // Restart the bypass count in regulation
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_regulate || (bypass_count == '0))
+  else $error("bypass count not zero while regulating");
+
+  // Count the bypass by one per edge up to its maximum
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && !i_regulate) ||
+      (bypass_count == (($past(bypass_count) == BYPASS_MAX) ? BYPASS_MAX :
+      $past(bypass_count) + 1'b1)))
+  else $error("bypass count did not step or saturate");
+
   // Stall from the fault edge until the switch time is served
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(past_live_r && $past((fault_edge || stall_r) && !switched)) || stall_r)
@@ -152,6 +183,11 @@ module wk_ldo_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       !(past_live_r && stall_r) || !$past(switched))
   else $error("stall outlived the switch time");
+
+  // A synchronized fault sets the fault bit from the next edge
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !(past_live_r && $past(i_fault_sync)) || o_fault)
+  else $error("synchronized fault did not set the fault bit");
 
   // A latched fault keeps the lane out of regulation until cleared
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_regulate && fault_r))
