@@ -8,11 +8,12 @@ WK_SCENARIO(regs_reset_values, "every register reads its reset value after reset
   ctx.info("global region");
   ctx.expect_read(WK_PCU_IRQ_STATUS, 0, 0xffffffff, "IRQ_STATUS");
   ctx.expect_read(WK_PCU_ID, WK_PCU_ID_VALUE, 0xffffffff, "ID");
-  // Release 1.0 in every build
+  // Release of the register header in every build
   const uint32_t build = (kNumCores << WK_PCU_BUILD_CORES_SHIFT) |
                          (kNumSites << WK_PCU_BUILD_SITES_SHIFT) |
                          (kNumBins << WK_PCU_BUILD_BINS_SHIFT) |
-                         (0u << WK_PCU_BUILD_MINOR_SHIFT) | (1u << WK_PCU_BUILD_MAJOR_SHIFT);
+                         (WK_PCU_BUILD_MINOR_VALUE << WK_PCU_BUILD_MINOR_SHIFT) |
+                         (WK_PCU_BUILD_MAJOR_VALUE << WK_PCU_BUILD_MAJOR_SHIFT);
   ctx.expect_read(WK_PCU_BUILD, build, 0xffffffff, "BUILD");
   ctx.expect_read(WK_PCU_IRQ_ENABLE, 0, 0xffffffff, "IRQ_ENABLE");
   ctx.expect_read(WK_PCU_COMMIT, 0, 0xffffffff, "COMMIT");
