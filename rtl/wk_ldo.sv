@@ -27,6 +27,9 @@ module wk_ldo
     output logic             [EVENT_INDEX_W-1:0] o_event_core
 );
 
+  localparam int LANES = (NUM_CORES + NUM_DOMAINS - 1) / NUM_DOMAINS;
+  localparam int LEAVES = 1 << $clog2(LANES);
+
   logic [    NUM_CORES-1:0] switched;
   logic [    NUM_CORES-1:0] fault_edge;
   vid_t [    NUM_CORES-1:0] held;
@@ -35,6 +38,7 @@ module wk_ldo
   logic [    NUM_CORES-1:0] lowest;
   logic [EVENT_INDEX_W-1:0] lowest_index;
   logic                     taken;
+  vid_t [NUM_DOMAINS-1:0][LEAVES-1:0] held_tree;
 
   // One lane per core
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_lane
@@ -71,13 +75,25 @@ module wk_ldo
 
   // Take the lowest held value of each domain
   // The lanes give their held values from registers, and the sequencers use this minimum in the
-  // same cycle. A registered minimum would lag a falling held value by one edge.
+  // same cycle. A registered minimum would lag a falling held value by one edge, so the minimum
+  // is a balanced tree of depth log2 of the lanes per domain to keep that path short.
   always_comb begin
-    o_held_vid = {NUM_DOMAINS{HELD_NONE}};
+    held_tree = {(NUM_DOMAINS * LEAVES) {HELD_NONE}};
     for (int c = 0; c < NUM_CORES; c++) begin
-      if (held[c] < o_held_vid[core_domain(c, NUM_CORES)]) begin
-        o_held_vid[core_domain(c, NUM_CORES)] = held[c];
+      held_tree[core_domain(c, NUM_CORES)][c%LANES] = held[c];
+    end
+
+    for (int width = LEAVES / 2; width > 0; width /= 2) begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        for (int i = 0; i < width; i++) begin
+          held_tree[d][i] = (held_tree[d][2*i+1] < held_tree[d][2*i]) ? held_tree[d][2*i+1] :
+              held_tree[d][2*i];
+        end
       end
+    end
+
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      o_held_vid[d] = held_tree[d][0];
     end
   end
 

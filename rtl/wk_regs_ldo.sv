@@ -26,6 +26,7 @@ module wk_regs_ldo
 );
 
   localparam int INDEX_W = 6;
+  localparam int CORE_W = $clog2(NUM_CORES);
   localparam int FAULT_WORD = APB_DATA_W;
   localparam int DROOP_LEVEL_LSB = 8;
   localparam int TRIM_LSB = 8;
@@ -54,6 +55,8 @@ module wk_regs_ldo
   logic          [APB_DATA_W-1:0] rd_value;
   logic          [APB_DATA_W-1:0] rdata_r;
   logic          [ NUM_CORES-1:0] fault_bits;
+  ldo_core_cfg_t                  core_cfg_read;
+  ldo_core_status_t               core_status_read;
 
   ldo_cfg_t                       ldo_cfg_r;
   ldo_core_cfg_t [ NUM_CORES-1:0] core_cfg_r;
@@ -118,6 +121,11 @@ module wk_regs_ldo
     end
   end
 
+  // Index the core arrays directly, so that a core read is a mux tree rather than a chain of
+  // compares, which at 64 cores missed the clock
+  assign core_cfg_read    = core_cfg_r[index_r[CORE_W-1:0]];
+  assign core_status_read = i_ldo_status[index_r[CORE_W-1:0]];
+
   // Select the read value
   always_comb begin
     rd_value = '0;
@@ -143,21 +151,16 @@ module wk_regs_ldo
           end
         end
       end
-      LDO_CORE, LDO_CORE_STATE: begin
-        for (int core = 0; core < NUM_CORES; core++) begin
-          if (32'(index_r) == core) begin
-            if (reg_sel_r == LDO_CORE) begin
-              rd_value[0]                    = core_cfg_r[core].enable;
-              rd_value[TRIM_LSB+:LDO_TRIM_W] = core_cfg_r[core].trim;
-            end else begin
-              rd_value[VID_W-1:0]       = i_ldo_status[core].setpoint;
-              rd_value[REGULATE_BIT]    = i_ldo_status[core].regulate;
-              rd_value[FAULT_BIT]       = i_ldo_status[core].fault;
-              rd_value[SWITCHED_BIT]    = i_ldo_status[core].switched;
-              rd_value[HELD_LSB+:VID_W] = i_ldo_status[core].held;
-            end
-          end
-        end
+      LDO_CORE: begin
+        rd_value[0]                    = core_cfg_read.enable;
+        rd_value[TRIM_LSB+:LDO_TRIM_W] = core_cfg_read.trim;
+      end
+      LDO_CORE_STATE: begin
+        rd_value[VID_W-1:0]       = core_status_read.setpoint;
+        rd_value[REGULATE_BIT]    = core_status_read.regulate;
+        rd_value[FAULT_BIT]       = core_status_read.fault;
+        rd_value[SWITCHED_BIT]    = core_status_read.switched;
+        rd_value[HELD_LSB+:VID_W] = core_status_read.held;
       end
       default:      ;
     endcase
