@@ -24,7 +24,7 @@ $(foreach job,$(FORMAL_JOBS),$(foreach task,$(or $(call formal_tasks,$(job)),-),
 
 # Start the two long inductions and the long cover first, so that the short
 # proofs and the testbench builds fill the spare slot
-FORMAL_FIRST := formal-proof/alloc/wk_alloc/prove formal-proof/droop/droop_bound formal-proof/alloc/wk_alloc/cover
+FORMAL_FIRST := formal-proof/alloc/wk_alloc/prove formal-proof/droop/droop_bound/prove formal-proof/alloc/wk_alloc/cover
 FORMAL_ORDER := $(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
 FORMAL_TBS := tb_alloc_4 tb_droop_bound tb_dvfs_seq tb_damp_depth

@@ -181,6 +181,28 @@ module fv_droop_bound
     end
   end
 
+  // Find a regulating core that a crossing bypasses at the last edge the bound allows, with its
+  // allowance still set, so that the bypass checks are shown to fire from reset
+  logic [NUM_CORES-1:0] allow_r;
+  logic [NUM_CORES-1:0] regulate_r;
+  logic                 bypass_seen;
+
+  always_ff @(posedge i_clk) begin
+    allow_r <= i_ldo_allow;
+    regulate_r <= ldo_regulate;
+  end
+
+  always_comb begin
+    bypass_seen = 1'b0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      throttle_t need;
+      need = need_late_r[core_domain(c, NUM_CORES)];
+      if (regulate_r[c] && allow_r[c] && droop_level_r != '0 && need >= droop_level_r) begin
+        bypass_seen = 1'b1;
+      end
+    end
+  end
+
   // Hold the site settings steady and start in reset
   sense_site_cfg_t [  NUM_SITES-1:0] site_cfg_r;
   vid_t            [NUM_DOMAINS-1:0] nominal_vid_r;
@@ -208,6 +230,8 @@ module fv_droop_bound
   assert property (@(posedge i_clk) !started_r || !i_rst_n || bypass_bound_met);
   a_bypass_level :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || bypass_met);
+  c_bypass :
+  cover property (@(posedge i_clk) started_r && i_rst_n && bypass_seen);
 `else
   a_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_met)
@@ -218,6 +242,8 @@ module fv_droop_bound
   a_bypass_level :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_met)
   else $error("LDO regulates with its domain at the droop level");
+  c_bypass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) bypass_seen);
 `endif
 
 endmodule

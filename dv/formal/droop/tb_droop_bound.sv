@@ -24,6 +24,7 @@ module tb_droop_bound;
 
   int                                 crossings;
   int                                 bypasses;
+  int                                 bound_bypasses;
 
   fv_droop_bound #(
       .NUM_SITES(NUM_SITES),
@@ -78,9 +79,15 @@ module tb_droop_bound;
     end
   end
 
+  // Count edges that bypass a regulating core at the last edge of the bound, the proof's cover
+  always @(posedge clk) begin
+    if (rst_n && u_bound.bypass_seen) bound_bypasses++;
+  end
+
   initial begin
     crossings = 0;
     bypasses = 0;
+    bound_bypasses = 0;
     rst_n = 1'b0;
     code = '0;
     valid = '0;
@@ -136,8 +143,12 @@ module tb_droop_bound;
     if (crossings < CYCLES / 100) $error("tb_droop_bound: only %0d threshold crossings", crossings);
     if (bypasses < CYCLES / 100)
       $error("tb_droop_bound: only %0d cores held in bypass by a droop", bypasses);
+    if (bound_bypasses == 0)
+      $error("tb_droop_bound: no regulating core was bypassed at the last edge of the bound");
     $display("tb_droop_bound: %0d cycles, %0d crossings, %0d droop bypasses of allowed cores",
              CYCLES, crossings, bypasses);
+    $display("tb_droop_bound: %0d edges bypassed a regulating core at the last edge of the bound",
+             bound_bypasses);
     $finish;
   end
 
