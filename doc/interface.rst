@@ -1516,7 +1516,10 @@ It is ``DVFS_BOOT_VID`` while the VID is unknown, the lower of the
 acknowledged and commanded VID from the cycle a voltage command is issued
 until it completes, and the acknowledged VID otherwise. After a voltage command
 fails it keeps the lower value until the fault is cleared. It is a stored
-value, so a table change never moves it.
+value, so a table change never moves it. The first rule wins over the
+others: when a command still outstanding after a write of ``ENABLE`` 0
+fails, the known bits clear at that edge and the nominal VID is
+``DVFS_BOOT_VID`` from it on.
 
 The frequency-voltage invariant
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
