@@ -220,6 +220,14 @@ Top-level scenarios
        traffic (settings, trims, enables, fault clears and status reads) and
        fault pins of 1 to 199 cycles, against the model and the per-core
        rule at every edge
+   * - ``ldo_spec_dvfs_disable``, ``ldo_spec_switch``, ``ldo_spec_reset``,
+       ``ldo_spec_held``, ``ldo_spec_refault``
+     - Directed cases at their exact edges, at 4, 32 and 64 cores: a DVFS
+       disable with lanes regulating and with a command outstanding,
+       ``LDO_SWITCH`` lowered and raised in a bypass, a reset with the clock
+       generators reset too on a plant that takes the whole switch time,
+       ``LDO_HELD_VID`` around the end of the switch time after a disable,
+       and a second fault of a core still pending in the LDO mask
    * - ``ldo_selftest``
      - The per-core rule and the bypass checks of the harness fed with
        fabricated samples. A core at its setpoint with the trim that setpoint
