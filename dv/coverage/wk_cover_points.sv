@@ -171,7 +171,8 @@ module wk_cover_ldo_lane (
     input logic headroom_ok,
     input logic ready,
     input logic fault,
-    input logic rise
+    input logic rise,
+    input logic clipped
 );
 
   localparam logic [2:0] CAUSE_NONE = 3'd0;
@@ -179,7 +180,8 @@ module wk_cover_ldo_lane (
   localparam logic [2:0] CAUSE_DROOP = 3'd2;
   localparam logic [2:0] CAUSE_FAULT = 3'd3;
   localparam logic [2:0] CAUSE_DISABLE = 3'd4;
-  localparam logic [2:0] CAUSE_OTHER = 3'd5;
+  localparam logic [2:0] CAUSE_HEADROOM = 3'd5;
+  localparam logic [2:0] CAUSE_NOT_READY = 3'd6;
 
   logic       regulating;
   logic       regulating_r;
@@ -198,8 +200,10 @@ module wk_cover_ldo_lane (
       cause = CAUSE_FAULT;
     end else if (!enable || !core_enable) begin
       cause = CAUSE_DISABLE;
-    end else if (!headroom_ok || !ready) begin
-      cause = CAUSE_OTHER;
+    end else if (!headroom_ok) begin
+      cause = CAUSE_HEADROOM;
+    end else if (!ready) begin
+      cause = CAUSE_NOT_READY;
     end else if (rise) begin
       cause = CAUSE_RISE;
     end else begin
@@ -220,6 +224,8 @@ module wk_cover_ldo_lane (
     end
   end
 
+  regulate_clipped_setpoint :
+  cover property (@(posedge i_clk) regulating && clipped);
   bypass_setpoint_rise :
   cover property (@(posedge i_clk) regulating && rise);
   bypass_droop :
@@ -242,6 +248,10 @@ module wk_cover_ldo_lane (
   cover property (@(posedge i_clk) returned && cause_r == CAUSE_FAULT);
   return_after_enable :
   cover property (@(posedge i_clk) returned && cause_r == CAUSE_DISABLE);
+  return_after_headroom :
+  cover property (@(posedge i_clk) returned && cause_r == CAUSE_HEADROOM);
+  return_after_ready :
+  cover property (@(posedge i_clk) returned && cause_r == CAUSE_NOT_READY);
 
 endmodule
 
@@ -425,7 +435,8 @@ bind wk_ldo_lane wk_cover_ldo_lane u_cover (
     .headroom_ok(headroom_ok),
     .ready      (i_ready),
     .fault      (i_fault_sync || fault_r),
-    .rise       (setpoint > vid_r)
+    .rise       (setpoint > vid_r),
+    .clipped    (vid_t'(i_core_cfg.trim) > i_nominal_vid)
 );
 
 bind wk_ldo wk_cover_ldo #(
