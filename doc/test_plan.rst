@@ -228,6 +228,10 @@ Top-level scenarios
        generators reset too on a plant that takes the whole switch time,
        ``LDO_HELD_VID`` around the end of the switch time after a disable,
        and a second fault of a core still pending in the LDO mask
+   * - ``ldo_clip``
+     - On a VF table with VIDs of 40 to 82, trims above the nominal VID clip
+       the setpoint at 0, with the floor below, at and above the headroom
+       limit, through a rise and a fall, at 4, 32 and 64 cores
    * - ``ldo_selftest``
      - The per-core rule and the bypass checks of the harness fed with
        fabricated samples. A core at its setpoint with the trim that setpoint
@@ -504,8 +508,8 @@ are every site level and domain level, escalation to level 3 from level 1 and
 from level 2, a release from every level, each fault cause, each decision rule
 of the sequencers, a retarget while each kind of command is in flight, a
 sequencer waiting on the held VID, a scaled pass, a pass with every core
-boosting, each ``PSLVERR`` case, every cause of an LDO bypass, a return to
-regulation after a setpoint rise, a droop, a fault clear and an enable, and an
+boosting, each ``PSLVERR`` case, every cause of an LDO bypass and a return to
+regulation after each, a lane regulating at a setpoint clipped at 0, and an
 LDO fault edge that leaves two or more cores pending.
 ``make coverage`` counts each of them as a cover property (see `Coverage`_).
 
@@ -704,8 +708,8 @@ reads the count from there.
        six fault causes, a fault clear, and a stray answer on each port
    * - LDO lane
      - A bypass for each cause (setpoint rise, droop, fault, global and core
-       disable, lost headroom, sequencer not ready), and a return to
-       regulation after a setpoint rise, a droop, a fault clear and an enable
+       disable, lost headroom, sequencer not ready), a return to regulation
+       after each of them, and a lane regulating at a setpoint clipped at 0
    * - LDO unit
      - A fault edge that leaves two or more cores pending
    * - Allocator
