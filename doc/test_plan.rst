@@ -228,6 +228,12 @@ Top-level scenarios
        generators reset too on a plant that takes the whole switch time,
        ``LDO_HELD_VID`` around the end of the switch time after a disable,
        and a second fault of a core still pending in the LDO mask
+   * - ``ldo_held_each``
+     - Each core in turn the only enabled lane of its domain, and the first
+       and last core of each domain beside lanes held at the floor:
+       ``LDO_HELD_VID`` before and during a one-level rise, and the
+       frequency command held until that core's bypass has lasted
+       ``LDO_SWITCH`` cycles, at 4, 32 and 64 cores
    * - ``ldo_clip``
      - On a VF table with VIDs of 40 to 82, trims above the nominal VID clip
        the setpoint at 0, with the floor below, at and above the headroom
