@@ -736,10 +736,10 @@ reads the count from there.
 Figures
 ~~~~~~~
 
-These figures were measured on commit 85774d9 by ``.ci/run`` from a fresh
+These figures were measured on commit c31b838 by ``.ci/run`` from a fresh
 clone on 8 cores. ``make test`` built every model with an empty compiler cache
-and ran the 227 tests of the list in 817 s, and ``make coverage`` then merged
-and reported them. 226 tests passed and ``tb_spectrum.13`` failed as a known
+and ran the 285 tests of the list in 639 s, and ``make coverage`` then merged
+and reported them. 284 tests passed and ``tb_spectrum.13`` failed as a known
 issue, so its data is left out.
 
 .. list-table::
@@ -761,17 +761,20 @@ issue, so its data is left out.
      - 38/38 (100.0%)
      - 54/54 (100.0%)
    * - droop
-     - 14/14 (100.0%)
      - 18/18 (100.0%)
+     - 16/16 (100.0%)
    * - dvfs
      - 33/33 (100.0%)
      - 37/38 (97.4%)
    * - goertzel
      - 102/102 (100.0%)
      - 144/144 (100.0%)
+   * - ldo
+     - 15/15 (100.0%)
+     - 18/18 (100.0%)
    * - regs
-     - 409/409 (100.0%)
-     - 326/327 (99.7%)
+     - 447/447 (100.0%)
+     - 350/351 (99.7%)
    * - resdet
      - 43/43 (100.0%)
      - 82/82 (100.0%)
@@ -785,10 +788,10 @@ issue, so its data is left out.
      - 4/4 (100.0%)
      - 8/8 (100.0%)
    * - Total
-     - 806/806 (100.0%)
-     - 902/906 (99.6%)
+     - 863/863 (100.0%)
+     - 942/946 (99.6%)
 
-Every unit meets the 90% of the requirement, and all 52 cover points were
+Every unit meets the 90% of the requirement, and all 68 cover points were
 hit, so ``make coverage`` passes. These four branch points were missed:
 
 .. list-table::
@@ -798,9 +801,9 @@ hit, so ``make coverage`` passes. These four branch points were missed:
      - What it needs
    * - ``wk_alloc`` line 408, taken arm
      - A lane grant at its saturation bit
-   * - ``wk_dvfs_seq`` line 240, untaken arm
+   * - ``wk_dvfs_seq`` line 242, untaken arm
      - A sequencer timeout counter held at its ceiling
-   * - ``wk_regs_log`` line 132, untaken arm
+   * - ``wk_regs_log`` line 139, untaken arm
      - An access in the snapshot window past the last slot word
    * - ``wk_sense_site`` line 173, taken arm
      - The stuck-sample count held at its ceiling
@@ -815,3 +818,11 @@ share follows its lines of logic, less what the units of the first release
 had already drawn. A surviving fault is proved equivalent with
 ``dv/mutants/prove`` where the equivalence checker can match the design, and
 waived with a reason otherwise.
+
+The LDO control of release 1.1 added six rows, m034 to m039, drawn with
+``dv/mutants/draw`` on the lines of ``wk_ldo`` and on the lines the feature
+changed in ``wk_dvfs_seq`` and ``wk_droop``, three in control logic and three
+in datapath. m034 is proved equivalent by ``dv/mutants/prove m034``, and
+the others are killed by ``ldo_random`` or, for m037, by ``ldo_held_each``.
+In the run of ``.ci/run`` on commit c31b838 the 36 rows gave 32 killed,
+3 proved equivalent and 1 waived, in 281 s.

@@ -9,11 +9,17 @@ them with per-core token buckets, holds package power and current to their
 limits with three PI limiters, divides the resulting budget among the cores
 once every 10 us by weighted max-min sharing, and steps each domain's voltage
 and frequency through its regulator and clock generator in a safe order.
-Software reaches it over APB4.
+Each core's integrated LDO can run the core below its domain's rail by a
+trim of its own, and is bypassed within the five-cycle droop bound, on every
+rise of voltage and on a fault. Software reaches it over APB4.
 
-This is release 1.0, which `BUILD[31:24]` reads as 0x10. The release has
-every feature of the requirements, and its known issues are listed at the end
-of this page.
+This is release 1.1, which `BUILD[31:24]` reads as 0x11. It adds per-core
+LDO control, the first of the requirements' later work, to the features of
+release 1.0. With LDO control off, its reset state, and every LDO fault pin
+low, the block behaves as release 1.0 at every other port and register,
+except that `BUILD` reads release 1.1 and bit 11 of `IRQ_ENABLE` can be
+written. The fault pins are watched even with LDO control off. The known
+issues are listed at the end of this page.
 
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 and the C register header is [sw/wk_pcu_regs.h](sw/wk_pcu_regs.h). The review
@@ -24,22 +30,25 @@ findings and the tests that cover them are in
 ## Block diagram
 
 ```
-                +----------------------------------------------------------------------+
-i_sense_code -->| wk_sense --site level------------------> wk_droop --level per core---+--> o_core_throttle
-i_sense_valid   |  | calibrated sample                       ^   ^ damping pulse         |--> o_clk_stretch
-                |  v                                         |   |                         |
-                | wk_decim --> wk_goertzel --results--> wk_resdet --flags--> wk_damp       |
-                | (CIC, FIR,   (bins, CORDIC,           (averages,          (token         |
-                |  DC block)    window, log power)       thresholds, sweep)  buckets)      |
-                |                                                             ^ current    |
-i_core_events ->| wk_telem --averages, trip--> wk_cap --budget--> wk_alloc --grants--------+--> o_core_grant
-i_domain_temp ->| (estimates, energy,          (PI limiters,     (water fill, boost,       |--> o_core_boost_ack
-i_therm_trip -->|  windows, thermal)            emergency)        targets)                 |
-                |                                                   | target level         |
-regulators  <-->| wk_dvfs (8 sequencers) <--------------------------+                      |
-clock gens  <-->|                                                                          |
-                | wk_regs: APB4 registers, commits, event log and snapshot RAMs, interrupts |<-> APB4, o_irq
-                +----------------------------------------------------------------------+
+                +----------------------------------------------------------------------------+
+i_sense_code -->| wk_sense --site level--------------> wk_droop --level per core, regulate---+--> o_core_throttle
+i_sense_valid   |  | calibrated sample                   ^   ^   ^ damping pulse             |--> o_clk_stretch
+                |  v                                     |   |   |                           |--> o_ldo_regulate
+                | wk_decim --> wk_goertzel --results--> wk_resdet --flags--> wk_damp         |
+                | (CIC, FIR,   (bins, CORDIC,           (averages,          (token           |
+                |  DC block)    window, log power)       thresholds, sweep)  buckets)        |
+                |                                        |   | allow, stall     ^ current    |
+i_ldo_fault --->| wk_ldo (lane per core: setpoint, bypass, held VID, faults) ----------------+--> o_ldo_vid
+                |  ^ nominal VID, ready        | held VID per domain                         |
+                |  |                           v                                             |
+regulators  <-->| wk_dvfs (8 sequencers) <------------------------------------+              |
+clock gens  <-->|                                                 target level |             |
+i_core_events ->| wk_telem --averages, trip--> wk_cap --budget--> wk_alloc --grants----------+--> o_core_grant
+i_domain_temp ->| (estimates, energy,          (PI limiters,     (water fill, boost,         |--> o_core_boost_ack
+i_therm_trip -->|  windows, thermal)            emergency)        targets)                   |
+                |                                                                            |
+                | wk_regs: APB4 registers, commits, event log and snapshot RAMs, interrupts  |<-> APB4, o_irq
+                +----------------------------------------------------------------------------+
 ```
 
 ## Features
@@ -72,6 +81,13 @@ clock gens  <-->|                                                               
 - Eight DVFS sequencers with ordered voltage and frequency steps, retargets,
   accept and response timeouts, error handling, stray-response counting and
   resynchronization after enable or fault clear.
+- Per-core LDO control: a setpoint per core at the domain's nominal VID
+  less the core's trim, held at a floor and regulated only with the set
+  headroom, bypass of at least the switch time on every voltage rise, droop,
+  fault or disable, a held VID per domain that the sequencer waits on before
+  it raises the frequency, a droop bypass at edge 5 beside the throttle, and
+  sticky faults that stall the core until its bypass has lasted the switch
+  time, each logged.
 - APB4 register file of one block per region, with a loop-group commit, a
   spectrum commit and a VF-table commit, sticky status, counters, an event log
   of 128 entries with spectrum snapshots that software releases, and an
@@ -90,7 +106,7 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | `make elab` | Structural check: no latch, loop, undriven or multiply driven net. |
 | `make mutants` | Runs the deliberate test bugs of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv). |
 | `make formal` | SymbiYosys proofs under dv/formal on three job slots (`FORMAL_CORES`), beside the proof testbenches and the allocator's pass invariants in the simulator. Any task that does not end in a pass fails it. |
-| `make synth` | Synthesis of the default build at the slow corner, with the worst slack of each unit. Not in CI. |
+| `make synth` | Synthesis of the default build at the slow corner, with the worst slack of each unit and of the LDO paths. `SYNTH_BUILD=cores64` with a BUILD of its own synthesizes the 64-core build. Not in CI. |
 | `make pnr` | Synthesis and layout of the whole design at a reduced size in the stock ASAP7 flow, with checks of routing, DRC and timing at both corners. Not in CI. |
 | `make equiv` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
 | `make gate` | The reduced build's synthesized netlist simulated from unknown state with the ASAP7 cell models: reset, register reads and a first-droop crossing. `make gate-routed` runs the routed netlist. Not in CI. |
@@ -100,19 +116,25 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 The harness runs one scenario at a time, for example
 `build/sim_default/wk_sim --scenario resonance --f-res 37.5e6 --q 6 --decim 4 --block 1024 --seed 11`
 or `build/sim_default/wk_sim --scenario cap-step --pl-short 180 --cores 32 --seed 3`.
+`build/sim_default/wk_sim --scenario ldo` prints every core's setpoint, state,
+voltage and held VID through a rise and a fall of the levels.
 `wk_sim --list` names them all, and [dv/harness/README.rst](dv/harness/README.rst)
 describes the options and plant models.
 
 ## Measured results
 
 Figures from the default build unless a row says otherwise, measured on the
-final RTL of release 1.0, with the make target that measured each. The tests,
+final RTL of release 1.1, with the make target that measured each. The tests,
 mutants, coverage and proofs are from one run of `.ci/run` on 8 cores, on
-commit 85774d9.
+commit c31b838. The rows measured by `make measure` were taken on the RTL of
+release 1.0 and were not run again. Those runs keep LDO control off, where
+release 1.1 is meant to behave as release 1.0, and the earlier tests of
+`make test` check that, but the long runs themselves were not repeated.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Sample crossing a threshold to throttle at every core of the domain | at most 5 cycles | 5 edges, counting the sampling edge, on every one of 5,986 crossings; also 5 edges while damping pulses run | `make test` (`droop_bound`, `damp_droop`) |
+| Sample crossing a threshold to LDO bypass at every regulating core of the domain | within the 5-cycle bound, at the edge of the throttle | 5 edges, the same edge as the throttle, on every one of 47,953 regulating-core crossings at droop level 1 and 34,182 at level 2 (32 cores), 4,859 at 4 cores and 101,784 at 64 cores | `make test` (`droop_bound` with `--opt ldo=1`) |
 | Bin power against a NumPy transform of the same codes, tones 20 dB above the floor | within 0.25 dB at every block length and ratio | worst 0.204 dB (N = 64), 0.157 (128), 0.088 (256), 0.088 (512), 0.086 (1,024), 0.080 (2,048), 0.079 (4,096); per ratio 0.095 to 0.204 dB, worst at R = 4 | `make test` (`tb_spectrum.1` to `.8`) |
 | The same, every block length at every even ratio | as above | worst 0.204 dB over 71,553 bin results | `make measure` (`tb_spectrum.21` to `.24`) |
 | Full-scale tones over 4,096 samples | no overflow | no accumulator assertion fired; worst tone bin 0.206 dB | `make test` (`tb_spectrum.12`) |
@@ -124,52 +146,55 @@ commit 85774d9.
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 227 tests: 226 passed and `tb_spectrum.13` failed as a known issue, built and run with coverage counts in 817 s | `make test` |
+| Unit and top-level tests | all pass | 285 tests: 284 passed and `tb_spectrum.13` failed as a known issue, built and run with coverage counts in 639 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 30 rows: 27 killed, 2 proved equivalent (m001, and m027 under held sweep settings), 1 waived as equivalent (m002), in 306 s | `make mutants` |
-| Size at the slow corner | none given | 439,949 cells (93,329 registers), 60,917.3 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +91.4 ps by the synthesis tool's own timer, in the timebase's timestamp counter; +680.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics | `make synth` |
-| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 25 paths from flip-flops into the RAM macros' address, write data, chip enable and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 93,281 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +198.3 ps (in the Goertzel pipeline), total 0; ports timed against the integrator's registers, worst input path +247.3 ps | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +5.0 ps, total 0 (+33.5 ps at WC); worst output path +48.4 ps | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 83,017 cells, 184 s on one thread | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 93,283 cells with the 2 RAM macros, 96 s on two threads | `make equiv` (`equiv-routed`) |
-| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 149,716 cells with the 2 RAM macros, 151 s on two threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
-| Default build against the RTL | proved equal | proved unit by unit: each of the 11 units synthesized alone and the top with the units as boxes, 431,390 cells in 12 netlists, all equivalent in 910 s on one thread (wk_goertzel 215,640 cells in 633 s) | `make equiv` (`equiv-default`) |
-| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low from the first reset edge, every output known from the release on; 10 reset values and an unmapped read correct; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 124 cycles | `make gate` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 36 rows: 32 killed, 3 proved equivalent (m001, m034, and m027 under held sweep settings), 1 waived as equivalent (m002), in 281 s; the 6 LDO rows (m034 to m039) are 3 control and 3 datapath | `make mutants` |
+| Size at the slow corner | none given | 448,283 cells (94,715 registers), 61,864.9 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +34.3 ps by the synthesis tool's own timer, in the timebase; +640.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,213.3 ps and the droop-bypass register +1,068.5 ps by OpenSTA | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
+| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 517,051 cells (109,960 registers), 71,222.4 um2; +89.5 ps by the synthesis tool's own timer, in a resonance detector lane; +571.7 ps by OpenSTA; the held VID into the sequencers +1,148.3 ps | `make synth SYNTH_BUILD=cores64` |
+| Hold slack of the 64-core build, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), close to the default build's -13.7 ps; the failing paths were not listed in this run (a known issue) | `make synth SYNTH_BUILD=cores64` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 94,390 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +196.2 ps, total 0; ports timed against the integrator's registers, worst input path +204.5 ps | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +7.4 ps, total 0 (+39.6 ps at WC); worst output path +49.3 ps | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 83,634 cells, 69 s on three threads | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 94,392 cells with the 2 RAM macros, 62 s on three threads | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 151,106 cells with the 2 RAM macros, 94 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit: each of the 12 units synthesized alone and the top with the units as boxes, 441,819 cells in 13 netlists, all equivalent in 414 s of proofs on three threads (wk_goertzel 215,640 cells in 263 s, wk_ldo 7,953 cells in 4 s) | `make equiv` (`equiv-default`) |
+| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low and every LDO setpoint 0 from the first reset edge, every output known from the release on, with the LDO fault pins toggled during reset; 14 reset values and an unmapped read correct; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 136 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (806 of 806, Verilator counting a block of statements as one point) and 99.6% of branch points (902 of 906) over the 226 tests that passed, every unit at or above 97.1% of branches; 52 of 52 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
-| Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores; the same check passes in simulation on three seeds | `make formal` (`droop`) |
-| Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; the plant rule also passes in simulation on three seeds | `make formal` (`dvfs`) |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (863 of 863, Verilator counting a block of statements as one point) and 99.6% of branch points (942 of 946) over the 284 tests that passed, every unit at or above 97.1% of branches; wk_ldo alone 15 of 15 lines and 18 of 18 branches; 68 of 68 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
+| Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
+| Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 291 s on two job slots beside the tests | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 194 s on two job slots beside the tests, the droop-bound proof the longest at 193 s | `make formal` |
 
-`.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh clone with an empty HOME in 19 min 5 s on 8 cores, against the half-hour aim.
+`.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh clone with an empty HOME in 15 min 45 s on 8 cores, against the half-hour aim.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 the final RTL. The tool builds for 1,950 ps and its timer checks the
 constraints' 2,500 ps. The flat netlist names registers by unit but not the
 other cells, so the registers are counted by the names of the netlist's
-flip-flops. The thermal trip synchronizer (2) and the top level (1) hold the
-other three.
+flip-flops. The synchronizers of the thermal trip pin (2) and of the LDO fault
+pins (64) and the top level (1) hold the other 67.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 43,817 | +153.0 ps (CORDIC rotation stages +240.5 ps), magnitude engines +221.5 ps |
-| wk_decim | 12,774 | +316.3 ps |
-| wk_regs | 10,100 | +242.7 ps |
-| wk_alloc | 7,609 | +388.4 ps |
-| wk_resdet | 5,879 | +224.4 ps |
-| wk_damp | 5,728 | +358.9 ps |
-| wk_sense | 2,840 | +371.0 ps |
-| wk_telem | 2,414 | +308.7 ps |
-| wk_cap | 1,152 | +302.9 ps |
-| wk_dvfs | 600 | +364.4 ps |
-| wk_droop | 336 | +636.3 ps |
-| wk_timebase | 77 | +91.4 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 43,817 | +163.4 ps, magnitude engines +227.0 ps |
+| wk_decim | 12,774 | +126.4 ps |
+| wk_regs | 10,430 | +261.6 ps |
+| wk_alloc | 7,609 | +245.7 ps |
+| wk_resdet | 5,879 | +136.4 ps |
+| wk_damp | 5,728 | +396.3 ps |
+| wk_sense | 2,840 | +407.5 ps |
+| wk_telem | 2,414 | +235.4 ps |
+| wk_cap | 1,152 | +230.7 ps |
+| wk_ldo | 928 | +454.4 ps |
+| wk_dvfs | 600 | +239.8 ps |
+| wk_droop | 400 | +385.1 ps |
+| wk_timebase | 77 | +34.3 ps |
 
 ## Layout
 
@@ -177,7 +202,7 @@ other three.
 tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
 takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
 placement, clock tree, routing and the merged GDS, with the two RAM macros.
-The default build is 439,949 cells after synthesis, far past one layout run,
+The default build is 448,283 cells after synthesis, far past one layout run,
 while the reduced build keeps every unit and the top level with fewer cores,
 sites and bins. Every size uses the same settings (syn/config.mk) and
 constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
@@ -202,24 +227,34 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 87,767 (19,026) | 141,367 (30,433) |
-| Cells after layout, beside 2 RAM macros | 93,281 | 149,714 |
-| Cell area | 13,338.6 um2 | 21,628.0 um2 |
-| Core area, utilization | 33,728.8 um2, 41.7% | 53,566.3 um2, 41.7% |
+| Cells after synthesis (registers) | 89,148 (19,294) | 143,693 (30,708) |
+| Cells after layout, beside 2 RAM macros | 94,390 | 151,104 |
+| Cell area | 13,551.0 um2 | 21,859.8 um2 |
+| Core area, utilization | 34,166.5 um2, 41.7% | 54,318.8 um2, 41.6% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +198.3 ps (0) | +172.7 ps (0) |
-| Worst hold slack at BC (total) | +5.0 ps (0) | +4.7 ps (0) |
-| Hold slack at WC, setup slack at BC | +33.5 ps, +1,001.3 ps | +37.6 ps, +979.3 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +247.3 ps, +929.5 ps | +208.8 ps, +870.0 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +85.9 ps, +48.4 ps | +82.9 ps, +53.6 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 314.6 to 332.4 ps, 165.6 to 177.5 ps | 341.0 to 361.1 ps, 178.5 to 195.1 ps |
-| Hold buffers | 2,024 | 2,831 |
-| Run time on 3 threads, synthesis and layout | 20 s and 221 s | 46 s and 412 s |
+| Worst setup slack at WC (total) | +196.2 ps (0) | +215.6 ps (0) |
+| Worst hold slack at BC (total) | +7.4 ps (0) | +4.9 ps (0) |
+| Hold slack at WC, setup slack at BC | +39.6 ps, +973.9 ps | +34.7 ps, +1,001.5 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +204.5 ps, +986.5 ps | +289.1 ps, +913.4 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +86.7 ps, +49.3 ps | +76.3 ps, +46.9 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 319.4 to 335.8 ps, 168.2 to 179.7 ps | 298.4 to 320.4 ps, 159.7 to 175.0 ps |
+| Held VID into the sequencer decision, setup at WC, hold at BC | +1,514.6 ps, +114.4 ps | +1,500.7 ps, +114.6 ps |
+| LDO droop-bypass register, setup at WC, hold at BC | +683.9 ps, +35.9 ps | +718.6 ps, +43.8 ps |
+| I/O pins, on pin slots | 647 on 7,816 | 658 on 9,820 |
+| Hold buffers | 2,059 | 2,255 |
+| Run time on 3 threads, synthesis and layout | 22 s and 211 s | 25 s and 245 s |
 
-Both columns are from the final RTL. Run times were taken on a shared machine
-under load. The worst setup path lies in the Goertzel pipeline at the small
-size and in its magnitude engine at the larger one, and the worst hold path
-at BC at both sizes in a resonance detector lane. With the ports timed
+Both columns are from the final RTL of release 1.1. Run times were taken on
+a shared machine under a load average of 7 to 9. The worst setup path lies in
+the magnitude engine at the small size and in the Goertzel pipeline at the
+larger one. The worst hold path at BC lies in the Goertzel pipeline at the
+small size and in a resonance detector lane at the larger one. At 4 cores
+every domain has at most one lane, so these layouts time the held VID
+without a minimum. The LDO paths are far from the worst: the held VID
+reaches the sequencers' decision registers with about 1.5 ns to spare at WC,
+and the droop-bypass register of `o_ldo_regulate` with about 0.7 ns. After
+synthesis, where the minimum takes four lanes a domain at 32 cores and eight
+at 64, the held VID has 1,213.3 ps and 1,148.3 ps to spare. With the ports timed
 against the clock at i_clk instead, the same sizes took 12,308 and 10,918
 hold buffers, most of them on the input paths.
 
@@ -232,12 +267,14 @@ time-out or no answer fails. The default build is too large for one proof, so
 each unit is synthesized and proved alone, and the top is proved with its
 units as boxes. `make gate` runs the reduced build's netlist in the simulator
 with the platform's cell models and no timing, starting with every register
-unknown. It holds reset for four cycles and checks that every control output
-is low from the first reset edge and every output is known from the release
-on. It then reads ten reset values and an unmapped address, and crosses both
-first-droop thresholds of site 0 with domains 0 and 2 in its mask, expecting
-the throttle at cores 0 and 1 and, at level 2, the stretch of those domains
-five edges after the sample.
+unknown. It holds reset for four cycles, with the LDO fault pins toggling, and
+checks that every control output is low and every LDO setpoint 0 from the
+first reset edge and every output is known from the release on. It then reads
+fourteen reset values (the LDO region's among them) and an unmapped address,
+checks every LDO setpoint at the boot VID once that is written, and crosses
+both first-droop thresholds of site 0 with domains 0 and 2 in its mask,
+expecting the throttle at cores 0 and 1 and, at level 2, the stretch of those
+domains five edges after the sample.
 
 The equivalence flow was shown once to fail on a real fault. In a copy of
 wk_droop's synthesized netlist one AND gate driving `o_escalate[1]` was
@@ -257,7 +294,7 @@ in dv/coverage/exclusions.txt. The test plan lists the figures.
 
 ## Known issues
 
-Each line below was reread for release 1.0. None is a known data corruption
+Each line below was reread for release 1.1. None is a known data corruption
 or hang.
 
 - With the window off at N = 64 and 128, bins near a tone off the bin grid at
@@ -292,21 +329,27 @@ or hang.
   on the whole design (-157.5 ps at a 2,150 ps build). Figures of single
   paths also move by up to about 250 ps between runs of logic that did not
   change (wk_dvfs read +260.2, +273.0, +107.8 and +364.4 ps in four runs,
-  and wk_timebase +245.3 ps before and +91.4 ps on the final RTL), so the
-  +91.4 ps of the worst path is a thin margin. OpenSTA without wires gives
-  +680.9 ps.
+  and wk_timebase +245.3 ps before and +91.4 ps on the final RTL of
+  release 1.0). On release 1.1 the worst path moved from a decimator lane
+  (+110.1 ps) to the timebase (+34.3 ps, from +262.6 ps) with the last RTL
+  change, which touched neither unit, so the +34.3 ps is a thin margin.
+  OpenSTA without wires gives +640.9 ps.
 - Before hold repair the synthesized default build misses hold at the fast
-  corner by up to 13.7 ps (`make synth`), on 25 paths from flip-flops into
+  corner by up to 13.7 ps (`make synth`), on 23 paths from flip-flops into
   the address, write data and enable pins of the RAM macros. The macros'
   libraries ask 50 ps of hold on those pins, and with an ideal clock and the
   20 ps hold margin these paths of about 56 ps fall short. `make synth` builds
   no clock tree and repairs no hold. After layout, where the flow repairs
-  hold, the reduced sizes meet hold at BC with +5.0 and +4.7 ps, but the
+  hold, the reduced sizes meet hold at BC with +7.4 and +4.9 ps, but the
   default build is not laid out. Between flip-flops the synthesized netlist
   meets hold by +3.0 ps, in a run of the same netlist before the timing read
   the macros' libraries.
-- The layout runs at reduced sizes only. The default build (439,949 cells) is
-  synthesized and timed by `make synth` but not laid out.
+- The layout runs at reduced sizes only. The default build (448,283 cells) is
+  synthesized and timed by `make synth` but not laid out, and so is the
+  64-core build (`make synth SYNTH_BUILD=cores64`). The LDO paths are
+  therefore timed after layout at 4 cores only, where every domain has at
+  most one lane and the held VID takes no minimum. At 32 and 64 cores they
+  are timed after synthesis only, with an ideal clock and no wires.
 - The port timing assumes that the integrator's registers see the clock
   within the window of this block's flip-flops at each corner (315 to 332 ps
   at WC and 166 to 178 ps at BC on the small build). Inside the flow the hold
@@ -315,11 +358,12 @@ or hang.
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
   with the macro's own clock arrival. The alignment hooks into the stock
   flow's timing repair, and `make pnr` stops if the flow lacks it.
-- Hold slack after layout is thin (+5.0 ps and +4.7 ps at BC at the two
+- Hold slack after layout is thin (+7.4 ps and +4.9 ps at BC at the two
   sizes), with a hold uncertainty of 20 ps against 50 ps for setup. The run
-  on the final RTL took 2,024 and 2,831 hold buffers, and a run on the RTL
-  before the last change to the capping limiters took 1,778 and 3,635. No
-  repeated run on one RTL was made, so the spread is not known.
+  on the final RTL of release 1.1 took 2,059 and 2,255 hold buffers, a run
+  one RTL change earlier 1,595 and 2,910, the run on the final RTL of
+  release 1.0 2,024 and 2,831. No repeated run on one RTL was made, so the
+  spread is not known.
 - Only the router's own DRC is checked. The platform's KLayout DRC was left
   out of `make pnr` because a trial on the small build got through 11 of its
   272 rules in 12 minutes. No LVS was run, and the RAM macros are the
@@ -398,7 +442,12 @@ or hang.
   by reasoning, and m001 and m027 are proved equivalent. m018, waived as
   equivalent at the ports, is now caught by an assertion inside the extra
   site instance that it adds. The top-level mutants run on the one-site build
-  to save time.
+  to save time. The LDO register region moved the line of m017, so its row
+  now names line 364, where the runner finds the same statement as before.
+  Of the six rows drawn on the LDO lines, m034 is proved equivalent, and
+  m035, m037 and m039 are caught first by assertions in the design. The
+  model comparison also catches m035 and m039 with the assertions off, and
+  m037 only in `ldo_held_each`, the test its row names.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
@@ -427,11 +476,52 @@ or hang.
   unless `ROUTED_SIZE` names another. The routed netlist of the larger size
   was proved by `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8`.
 - The gate-level test runs without timing, drives known values on every input
-  through reset, and covers reset, ten register reads and the first-droop
-  path. DVFS commands, the spectrum path, allocation, capping, damping pulses
-  and the event log run at gate level in no test.
+  through reset, with the LDO fault pins toggling, and covers reset, fourteen register
+  reads, the LDO setpoints and the first-droop path. DVFS commands, LDO
+  regulation, faults and events, the spectrum path, allocation, capping,
+  damping pulses and the event log run at gate level in no test.
 - The harness's grant check and the per-pass allocation comparison take the
   budget from the capping model, so an error shared by that model and the
   design would pass them.
 - The planted faults that show each proof and its simulation check can fail
   were run by hand on copies, not by a make target.
+- The LDO plant of the harness takes each core's rail from the regulator
+  model, which has no supply droop, so the droop share of the headroom rule
+  is reached in no test. The plant can raise a core's fault pin while the
+  rail is too low for the setpoint (`fault_on_dropout`), but no scenario
+  turns that on.
+- The per-core voltage rule exempts a core from the edge its fault pin rises
+  until its bypass has lasted `LDO_SWITCH` cycles, so the harness allows the
+  two edges of regulator sag before the stall takes effect. The rule also
+  holds only while the clock generators are reset with the block, as the
+  specification states.
+- A second fault of a core that is still pending in the LDO mask gives no
+  second event. The specification states this, and the interrupt status bit
+  is set at both faults.
+- The `ldo` task of the sequencer proof runs two lanes of one domain, with
+  the regulator and clock generator owing at most two answers, as the
+  earlier sequencer tasks do. The plant's frequency-voltage rule, for which
+  the `plant` task holds the table, was not proved again with the lanes. The
+  held-VID assertion of the proof checks the proof wrapper's own copy of the
+  minimum, not the one in wk_ldo, and a fault planted in wk_ldo's minimum
+  fails the lane and bypass assertions of the proof only at the induction
+  step, with the base case passing.
+- The droop-bound proof with the LDO regulate bits takes about 1.5 times
+  the time of the release 1.0 proof (182 to 221 s of one thread against
+  129 s, measured on one machine under load). Depth 7 is the least at which
+  its induction closes.
+- Verilator gives no branch point for two conditional expressions of the
+  LDO unit (the lane's allowance and the next pending mask), so the LDO
+  branch figure does not count them. The cover point of a droop bypass counts
+  every exit from regulation that none of the other causes explains, because
+  a lane cannot see the droop level, and each return is counted by the cause
+  that ended regulation only.
+- The clock-generator plant of the harness has no reset, so `ldo_spec_reset`
+  sets the generators' ratio itself at the reset, and the harness compares
+  its trim in force with the model's only while reset is released. In reset
+  cycles only the per-core rule itself is judged.
+- `ldo_rise_fall` checks the order of rail, bypass, frequency and regulation
+  with slack of four and eight samples, while the model comparison at every
+  edge checks the exact edges. `ldo_empty` checks that empty domains hold a
+  held VID of 255 and issue no commands, which they also do with LDO control
+  off.
