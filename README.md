@@ -485,6 +485,12 @@ or hang.
   design would pass them.
 - The planted faults that show each proof and its simulation check can fail
   were run by hand on copies, not by a make target.
+- Three earlier scenarios changed with the register map of release 1.1,
+  because they read facts of release 1.0 that the specification now changes.
+  `regs_reset_values` takes the release in `BUILD` from the register header
+  instead of 1.0, and `regs_errors` and `reset_apb_release` probe 0xC000 and
+  two holes of the LDO region instead of 0xB000, which the LDO region now
+  maps. Every other earlier test runs unchanged.
 - The LDO plant of the harness takes each core's rail from the regulator
   model, which has no supply droop, so the droop share of the headroom rule
   is reached in no test. The plant can raise a core's fault pin while the
