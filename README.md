@@ -490,7 +490,12 @@ or hang.
   `regs_reset_values` takes the release in `BUILD` from the register header
   instead of 1.0, and `regs_errors` and `reset_apb_release` probe 0xC000 and
   two holes of the LDO region instead of 0xB000, which the LDO region now
-  maps. Every other earlier test runs unchanged.
+  maps. The gate-level test reads release 1.1 and a reserved region the
+  same way, and the sequencer testbench drives its new held-VID input at
+  255. The scenario files of `droop_bound`, `droop_random` and `dvfs_ramp`
+  gained an LDO option that is off in their earlier runs, and the harness
+  drives the LDO fault pins low and checks the LDO ports in every scenario.
+  The other earlier tests keep their checks as they were.
 - The LDO plant of the harness takes each core's rail from the regulator
   model, which has no supply droop, so the droop share of the headroom rule
   is reached in no test. The plant can raise a core's fault pin while the
