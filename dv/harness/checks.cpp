@@ -13,16 +13,6 @@ namespace {
 // Last edge after a period strobe at which a pass may show its grants
 constexpr int64_t kPassBound = 1000;
 
-// Lowest VID that supports a ratio under the table, or -1 when every VID does
-int vid_needed(const VfTable& table, int ratio) {
-  if (ratio <= table[0].ratio) return -1;
-  int need = 1 << 20;
-  for (const VfPoint& point : table) {
-    if (point.ratio >= ratio) need = std::min(need, static_cast<int>(point.vid));
-  }
-  return need;
-}
-
 }  // namespace
 
 void Checks::fail(const PortSample& s, const std::string& text) {
@@ -140,7 +130,7 @@ void Checks::check_core_voltage(const PortSample& s, const Plants& plants) {
 
     const double volts = plants.ldo.low[c];
     if (check_ldo && cycle_table_ && !cycle_excused_[d] && volts >= 0.0) {
-      const int need = vid_needed(*cycle_table_, plants.ratio_during[d]);
+      const int need = vf_vid_needed(*cycle_table_, plants.ratio_during[d]);
       const double margin = volts + trim - need;
       if (fault_exempt[c]) {
         ++ldo_exempt;

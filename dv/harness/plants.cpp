@@ -6,13 +6,16 @@
 
 namespace wk {
 
-bool vf_supports(const VfTable& table, int vid, int ratio) {
-  if (ratio <= table[0].ratio) return true;
+int vf_vid_needed(const VfTable& table, int ratio) {
+  if (ratio <= table[0].ratio) return -1;
+  int need = 1 << 20;
   for (const VfPoint& point : table) {
-    if (point.vid <= vid && point.ratio >= ratio) return true;
+    if (point.ratio >= ratio) need = std::min(need, static_cast<int>(point.vid));
   }
-  return false;
+  return need;
 }
+
+bool vf_supports(const VfTable& table, int vid, int ratio) { return vid >= vf_vid_needed(table, ratio); }
 
 int domain_of_core(int core) { return core * kNumDomains / kNumCores; }
 

@@ -22,6 +22,8 @@ struct VfPoint {
 
 using VfTable = std::array<VfPoint, kNumLevels>;
 
+// Lowest VID that supports a ratio under the table, -1 when every VID does
+int vf_vid_needed(const VfTable& table, int ratio);
 bool vf_supports(const VfTable& table, int vid, int ratio);
 
 constexpr double kSenseBaseVolts = 0.5;
