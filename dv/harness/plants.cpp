@@ -17,8 +17,6 @@ int vf_vid_needed(const VfTable& table, int ratio) {
 
 bool vf_supports(const VfTable& table, int vid, int ratio) { return vid >= vf_vid_needed(table, ratio); }
 
-int domain_of_core(int core) { return core * kNumDomains / kNumCores; }
-
 int cores_in_domain(int domain) {
   int count = 0;
   for (int core = 0; core < kNumCores; ++core) count += domain_of_core(core) == domain;

@@ -30,7 +30,6 @@ constexpr double kSenseBaseVolts = 0.5;
 constexpr double kSenseLsbVolts = 0.78125e-3;
 constexpr double kVidVolts = 5e-3;
 
-int domain_of_core(int core);
 int cores_in_domain(int domain);
 
 // What happens to one accepted command

@@ -22,6 +22,9 @@ constexpr int kNumBins = WK_NUM_BINS;
 constexpr int kNumDomains = 8;
 constexpr int kNumLevels = 8;
 
+// Domain of a core, as the specification's parameter table gives it
+constexpr int domain_of_core(int core) { return core * kNumDomains / kNumCores; }
+
 // Every port of wk_pcu as seen at one rising edge: inputs as driven before
 // the edge, outputs as they were before the edge.
 struct PortSample {

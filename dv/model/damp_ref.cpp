@@ -7,8 +7,6 @@ namespace wk {
 
 namespace {
 
-int core_domain(int core) { return core * kNumDomains / kNumCores; }
-
 // One bucket update; returns whether the bucket covers the current
 bool take(uint32_t& credit, uint32_t rate, uint32_t depth, uint32_t current, bool enabled) {
   if (!enabled) {
@@ -48,7 +46,7 @@ uint16_t DampRef::lfsr_step(uint16_t v) {
 void DampRef::edge(uint64_t cycle, const std::vector<uint16_t>& current, uint8_t tight) {
   for (int c = 0; c < kNumCores; ++c) {
     Core& k = cores_[c];
-    const int d = core_domain(c);
+    const int d = domain_of_core(c);
 
     // Pulse seen by the throttle register at this edge
     pulse_[c] = k.armed && cycle >= k.first && cycle <= k.last;

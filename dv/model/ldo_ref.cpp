@@ -7,8 +7,6 @@ namespace wk {
 
 namespace {
 
-int core_domain(int core) { return core * kNumDomains / kNumCores; }
-
 // Register offsets of the LDO region
 constexpr uint16_t kCtrl = 0x000;
 constexpr uint16_t kHeadroom = 0x004;
@@ -39,7 +37,7 @@ void LdoRef::reset() {
 int LdoRef::held_vid(int domain) const {
   int held = kHeldNone;
   for (int core = 0; core < kNumCores; ++core)
-    if (core_domain(core) == domain) held = std::min<int>(held, lanes_[core].held);
+    if (domain_of_core(core) == domain) held = std::min<int>(held, lanes_[core].held);
   return held;
 }
 
@@ -72,7 +70,7 @@ void LdoRef::edge(const Inputs& in) {
 
   for (int core = 0; core < kNumCores; ++core) {
     Lane& k = lanes_[core];
-    const int d = core_domain(core);
+    const int d = domain_of_core(core);
     const int nominal = in.nominal[d];
     const int trim = trim_[core];
     const bool y = k.sync[1];

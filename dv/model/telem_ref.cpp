@@ -18,8 +18,6 @@ constexpr uint8_t kWeightReset = 1;
 constexpr uint8_t kWindowReset[3] = {0, 20, 0};
 constexpr uint16_t kTripTempReset = 1023;
 
-int domain_of(int core) { return core * kNumDomains / kNumCores; }
-
 // Coefficients from the window rule, worked out in double precision
 std::array<WindowCoef, kWindowSettings> build_coefs() {
   std::array<WindowCoef, kWindowSettings> table{};
@@ -92,7 +90,7 @@ void TelemRef::edge(const PortSample& s, const TelemEdge& in) {
     uint32_t estimate = 0;
     for (int k = 0; k < 4; ++k) estimate += ((s.core_events[c] >> (2 * k)) & 3u) * weight_active_[k];
     current_[c] = static_cast<uint16_t>(estimate);
-    sum_[domain_of(c)] += estimate;
+    sum_[domain_of_core(c)] += estimate;
   }
 
   // The period's counts end with cycle S - 2

@@ -36,8 +36,6 @@ constexpr uint8_t kCauseAccept[2] = {1, 4};
 constexpr uint8_t kCauseResponse[2] = {2, 5};
 constexpr uint8_t kCauseError[2] = {3, 6};
 
-int core_domain(int core) { return (core * kNumDomains) / kNumCores; }
-
 int64_t floor_div_4096(int64_t value) {
   return value >= 0 ? value / 4096 : -((-value + 4095) / 4096);
 }
@@ -67,7 +65,7 @@ void Model::error(uint64_t cycle, const std::string& text) {
 
 bool Model::domain_empty(int domain) {
   for (int core = 0; core < kNumCores; ++core)
-    if (core_domain(core) == domain) return false;
+    if (domain_of_core(core) == domain) return false;
   return true;
 }
 
@@ -79,7 +77,7 @@ int32_t Model::site_trip(int site, int comparator) const {
 
 int Model::expected_throttle(int core) const {
   if (ldo_.stalled(core)) return 3;
-  return std::max(throttle_out_[core_domain(core)], damp_.pulse(core) ? 1 : 0);
+  return std::max(throttle_out_[domain_of_core(core)], damp_.pulse(core) ? 1 : 0);
 }
 
 uint8_t Model::nominal_vid(int domain) const {
@@ -354,7 +352,7 @@ void Model::compare_outputs(const PortSample& s) {
     if (s.core_throttle[core] != expected) {
       error(s.cycle, "core " + std::to_string(core) + " throttle " + std::to_string(s.core_throttle[core]) +
                          ", expected " + std::to_string(expected) + " (domain " +
-                         std::to_string(core_domain(core)) + ")");
+                         std::to_string(domain_of_core(core)) + ")");
       break;
     }
   }
@@ -372,7 +370,7 @@ void Model::compare_outputs(const PortSample& s) {
       error(s.cycle, "core " + std::to_string(core) + " LDO regulate " + std::to_string(s.ldo_regulate[core]) +
                          " VID " + std::to_string(s.ldo_vid[core]) + ", expected regulate " +
                          std::to_string(ldo_.regulating(core)) + " VID " + std::to_string(ldo_.setpoint(core)) +
-                         " (domain " + std::to_string(core_domain(core)) + ")");
+                         " (domain " + std::to_string(domain_of_core(core)) + ")");
       break;
     }
   }
