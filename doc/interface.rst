@@ -8,7 +8,9 @@ within five cycles of a first droop, divides a package power budget among the
 cores once every control period, and steps each domain's voltage and frequency
 through a regulator and a clock generator in a safe order. From release 1.1 it
 also drives the integrated LDO of every core, which can hold the core below
-its domain's rail. Software programs and observes it through an APB4 slave.
+its domain's rail, and from release 1.2 it can stretch the clock of a
+domain in phase with a supply resonance that it tracks. Software programs and
+observes it through an APB4 slave.
 
 This document specifies what you see at the ports and in the registers. It is
 complete enough to write a reference model from. Names in ``code`` are port,
@@ -397,8 +399,9 @@ Throttle and stretch
 ``o_core_throttle`` of core ``c`` is the larger of its domain's level and the
 core's damping pulse (level 1), which `Damping`_ defines. It is 3 after every
 edge after which the core's LDO stall bit ``Z`` is 1 (see `LDO faults`_).
-``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3. Both
-are registered and change together.
+``o_clk_stretch`` of domain ``d`` is high while its level is 2 or 3, and
+after every edge that found the domain's predicted request high (see
+`Requests`_). Both are registered and change together.
 
 Spectrum path
 -------------
@@ -1551,7 +1554,7 @@ the held VIDs return to 255 once each bypass has lasted ``LDO_SWITCH`` cycles
 
 With LDO control off and every ``i_ldo_fault`` pin low, the block behaves as
 release 1.0 at every port and register outside the LDO ones, except that
-``BUILD`` reads release 1.1 and bit 11 of ``IRQ_ENABLE`` can be written. The
+``BUILD`` reads a later release and bit 11 of ``IRQ_ENABLE`` can be written. The
 fault pins are watched even with LDO control off. A fault then sets its
 ``LDO_FAULT`` bit and ``IRQ_STATUS.LDO_FAULT`` and logs an event as described
 in `LDO faults`_. It stalls the core only if the lane's bypass has not yet
@@ -1755,6 +1758,288 @@ Requests that meet
        ``B`` is not restarted, so lowering the setting shortens a bypass in
        progress. Change it only while no lane regulates.
 
+Phase-aligned clock stretching
+------------------------------
+
+A resonance that a vector loop pumps gives one supply minimum per period. The
+stretch of the first-droop path follows a crossing of the second threshold by
+five edges plus the clock generator's own latency, which at 37.5 MHz comes
+after the minimum has passed. From release 1.2 the block can lock a tracking
+loop to the oscillation of each flagged site and request clock stretch in a
+window centred on each predicted supply minimum, early by the latency of the
+whole path, so that the stretch is in force at the minimum. The first-droop
+path, its five-edge bound and the throttle do not change.
+
+``PHASE_CTRL.ENABLE`` is 0 after reset. With it 0 every tracker is idle, no
+prediction is requested, and the block behaves as release 1.1 at every port
+and register outside the phase region, except that ``BUILD`` reads release
+1.2, bit 12 of ``IRQ_ENABLE`` can be written, and 0xC000 is mapped.
+
+Each site has one tracker. It takes the site's spectrum input (see
+`Spectrum input`_) at the full 400 MHz rate, removes the supply level with a
+DC blocker, mixes the result with the cosine and sine of a 32-bit phase
+``θ`` (in turns, 2**32 a turn), and filters the products into ``I`` and
+``Q``. A proportional-integral loop steers the increment ``F`` and the phase
+so that ``Q`` is 0 and ``I`` is positive, where the sample follows
+``cos θ`` and the supply minimum falls at ``θ`` = 1/2 turn. The tracker then
+predicts the phase at which a stretch requested now would take effect and
+requests stretch while that phase lies within a window around 1/2 turn.
+
+Settings
+~~~~~~~~
+
+The settings are in the phase region (see `Phase region, 0xC000`_). The
+global enable ``PHASE_CTRL.ENABLE``, the site enables ``PHASE_SITE_EN``,
+``STRETCH_LEAD`` (``L``) and ``STRETCH_WIDTH`` (``W``) take effect at once:
+a write changes the setting at the edge that completes it, and the trackers
+use the new value from the next edge on. The loop settings are the DC shift
+``DCS``, the offsets ``LPO``, ``KPO`` and ``KIO``, the frequency range
+``RANGE``, the amplitude threshold ``AMP``, the settle count ``SETTLE``, and
+the lock and unlock counts ``LOCKN`` and ``UNLOCKN``. A write to a loop
+setting while ``PHASE_CTRL.ENABLE`` is 1 completes with ``PSLVERR`` and
+changes nothing, so the loop settings never change under a running tracker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Default
+     - Meaning
+   * - ``DCS``
+     - 8
+     - pole of the DC blocker, ``1 - 2**-DCS``
+   * - ``LPO``
+     - 4
+     - low-pass shift above the base ``K``
+   * - ``KPO``
+     - 9
+     - proportional shift above ``K``
+   * - ``KIO``
+     - 16
+     - integral shift above ``2 K``
+   * - ``RANGE``
+     - 4,194,304
+     - largest distance of ``F`` from its seed, 2**32 a turn per cycle
+   * - ``AMP``
+     - 1,024
+     - amplitude threshold on ``Iv``
+   * - ``SETTLE``
+     - 2,048
+     - cycles after a preload before a tracker may start
+   * - ``LOCKN``, ``UNLOCKN``
+     - 256, 512
+     - consecutive cycles to gain and to lose lock
+   * - ``W``
+     - 64
+     - window width, ``W / 256`` of a turn
+   * - ``L``
+     - 0
+     - clock generator's latency from ``o_clk_stretch`` to the first
+       stretched cycle
+
+Set ``L`` to the number of cycles from the cycle in which ``o_clk_stretch``
+of a domain rises to the first cycle that the clock generator stretches.
+
+Arithmetic
+~~~~~~~~~~
+
+All values below are integers. ``floor(a / 2**k)`` is written ``a >> k`` and
+is an arithmetic shift of the exact value, so it rounds towards minus
+infinity. A phase or a sum that is said to wrap is taken modulo 2**32.
+Nothing else overflows. ``clz(v)`` is the number of leading zeros of ``v`` as
+a 32-bit value, and 31 for ``v = 0``. ``msb(v)`` is the index of the highest
+set bit of ``v > 0``.
+
+The tables are ``COS(p) = round(511 * cos(2 pi p / 256))`` and
+``SIN(p) = round(511 * sin(2 pi p / 256))`` for ``p`` from 0 to 255, and
+``RECIP(R) = floor((2**24 + R / 2) / R)`` for every even ``R`` from 4 to 64.
+
+Tracker state
+~~~~~~~~~~~~~
+
+Each tracker ``s`` has the following registers, all 0 after reset:
+the DC blocker's previous input ``xp``, state ``y`` and output ``b``, the
+settle count ``n`` (saturating at 65,535), the state ``st`` (``IDLE``,
+``SEED`` or ``TRACK``), the seed bin ``j``, the seed word ``sw`` and ratio
+``sr``, the seed-issued flag ``si``, the seed ``F0``, the base ``K``, the
+bounds ``lo`` and ``hi``, the lock bit ``lk`` and its count ``c``, the table
+values ``cv`` and ``sv``, the products ``mi`` and ``mq``, the filters ``I``
+and ``Q``, the normalization stages ``m1``, ``q1``, ``z2``, ``k2`` and
+``q2``, the error ``e``, the proportional term ``P``, the increment ``F``,
+the step ``D``, the phase ``θ``, the lead ``LD`` and the request ``rq``.
+``Iv = I >> 10`` and ``Qv = Q >> 10``.
+
+In a cycle, with the values before the edge that ends it:
+
+- ``x`` is the site's spectrum input.
+- The tracker is active (``act``) when ``PHASE_CTRL.ENABLE`` is 1, bit ``s``
+  of ``PHASE_SITE_EN`` is 1, and the site is not in sensor fault
+  (``FAULT_LIVE``, see `Missing and stuck samples`_).
+- A bin is flagged when its flag is set (see `Flags`_). The best bin is the
+  flagged bin with the highest average (see `Averages`_), the lowest index on
+  a tie. The site is flagged when any bin is.
+- The word of bin ``k`` is the word carried by that bin's last result (see
+  `Results`_), 0 before the first one. ``R`` is the ratio that the
+  decimator uses in the cycle (see `Decimated samples`_).
+- The tracker is settled when ``n >= SETTLE``.
+- Lock is good when ``Iv > 0``, ``8 |Qv| < Iv`` and ``Iv >= AMP``, and bad
+  when ``Iv <= 0``, ``4 |Qv| >= Iv`` or ``2 Iv < AMP``.
+- The effective shifts are ``LPS = min(K + LPO, 31)``,
+  ``KPS = min(K + KPO, 31)`` and ``KIS = min(2 K + KIO, 31)``.
+
+DC blocker
+~~~~~~~~~~
+
+At every edge, when ``act`` is 0 the blocker is held preloaded:
+``xp = x``, ``y = 0``, ``b = 0`` and ``n = 0``. When ``act`` is 1:
+
+- ``y`` becomes ``y + 256 (x - xp) - (y >> DCS)``,
+- ``xp`` becomes ``x``,
+- ``b`` becomes ``y >> 8`` (the old ``y``) saturated to -2,048 to 2,047,
+- ``n`` becomes ``n + 1``.
+
+An enable, and a sensor fault that clears, therefore start the blocker from
+the present sample with a zero output, so the supply level never enters
+``b`` as a step, and a tracker can start ``SETTLE`` cycles later at the
+earliest.
+
+Start, run and stop
+~~~~~~~~~~~~~~~~~~~
+
+At every edge the tracker first forms the next lock bit ``lk'``: 0 when
+``act`` is 0 or ``st`` is not ``TRACK``; otherwise, with ``lk`` 0, 1 when
+lock is good and ``c + 1 >= LOCKN``; with ``lk`` 1, 0 when lock is bad and
+``c + 1 >= UNLOCKN``; otherwise ``lk``. The count ``c`` becomes 0 when
+``lk'`` differs from ``lk`` or ``st`` is not ``TRACK``, and otherwise
+``c + 1`` (saturating at 65,535) when lock is good with ``lk`` 0 or bad with
+``lk`` 1, and 0 when it is neither.
+
+The state then changes as follows. A start, or a restart, loads
+``j`` with the best bin, ``sw`` with its word and ``sr`` with ``R``, and sets
+``st = SEED`` and ``si = 0``.
+
+1. When ``act`` is 0, ``st`` becomes ``IDLE``.
+2. In ``IDLE``, the tracker starts when the site is flagged and the tracker
+   is settled.
+3. In ``SEED`` or ``TRACK``, the tracker runs on when ``lk'`` is 1 or bin
+   ``j`` is flagged. Otherwise it restarts when the site is flagged, and
+   becomes ``IDLE`` when it is not.
+
+A locked tracker is therefore never reseeded by a flag drop, a change of its
+bin's settings or a new ratio. It stops only by losing lock with no flag set,
+by a sensor fault or by a disable. An unlocked tracker whose bin unflags
+restarts on another flagged bin, or stops.
+
+At every edge after which ``st`` is not ``TRACK``, and at the edge that
+takes a seed, ``cv``, ``sv``, ``mi``, ``mq``, ``I``, ``Q``, ``m1``, ``q1``,
+``z2``, ``k2``, ``q2``, ``e``, ``P``, ``D`` and ``θ`` become 0, and so does
+``F`` except as the seed sets it.
+
+Seed
+~~~~
+
+One multiplier serves every tracker. A slot count ``k`` runs from 0 to
+``NUM_SITES - 1`` and back to 0, one step per edge, starting at 0 after
+reset. In a cycle ``t`` with ``k = s``, tracker ``s`` has the multiplier:
+
+- When ``st`` is ``SEED`` and ``si`` is 0, it issues its seed and ``si``
+  becomes 1. At edge ``t + 4``, provided the tracker has neither stopped
+  nor restarted since and does neither at that edge, ``F0`` becomes ``(sw * RECIP(sr)) >> 16`` (the seed
+  ``sw * 2**8 / R`` in turns per cycle), and at that edge ``F = F0``,
+  ``K = clz(F0)``, ``lo = max(F0 - RANGE, 0)``,
+  ``hi = min(F0 + RANGE, 2**32 - 1)`` and ``st = TRACK``.
+- Otherwise it issues its lead, and at edge ``t + 4`` ``LD`` becomes
+  ``((6 + L) * F) mod 2**32``, with ``L`` and ``F`` as they were in cycle
+  ``t``.
+
+``LD`` is not cleared by a stop or a restart. A seed issued in a cycle ``t``
+is taken at edge ``t + 4`` at the latest ``NUM_SITES + 4`` edges after the
+start.
+
+Loop
+~~~~
+
+At every edge at which ``st`` is ``TRACK`` before and after the edge, with
+``p`` the top 8 bits of ``θ``:
+
+- ``cv = COS(p)``, ``sv = SIN(p)``,
+- ``mi = b * cv``, ``mq = b * sv``,
+- ``I = I + ((1024 mi - I) >> LPS)``, ``Q = Q + ((1024 mq - Q) >> LPS)``,
+- ``m1 = max(|I|, |Q|)``, ``q1 = -Q``,
+- ``z2 = (m1 = 0)``, ``k2 = msb(m1)`` (0 when ``m1`` is 0), ``q2 = q1``,
+- ``e = 0`` when ``z2``, otherwise ``(q2 * 2**14) >> k2``,
+- ``P = (e * 2**18) >> KPS``,
+- ``F = min(max(F + ((e * 2**18) >> KIS), lo), hi)``,
+- ``D = (F + P) mod 2**32``,
+- ``θ = (θ + D) mod 2**32``.
+
+Every right side uses the values before the edge, so each line is one
+pipeline stage. ``|e|`` is below 2**15 (an error below 2 in units of
+2**14), because ``|q2| <= m1 < 2**(k2 + 1)``. With ``x = A cos φ`` the
+filters settle at ``Iv ≈ 255.5 A cos(θ - φ)`` and
+``Qv ≈ 255.5 A sin(θ - φ)``. The error ``-Q`` normalized by the leading one
+of ``max(|I|, |Q|)`` keeps the loop gain within a factor of two near lock
+and bounded at any phase, and the shifts follow the base ``K`` of the seed,
+so the loop bandwidth scales with the tone.
+
+``θ`` in cycle ``t`` belongs to the sensor code sampled at edge ``t - 3``,
+and a request formed from it is at ``o_clk_stretch`` in cycle ``t + 3``.
+The two delays sum to ``D_in + D_out = 6``, which is the 6 in ``LD``.
+
+Requests
+~~~~~~~~
+
+At every edge ``rq`` becomes 1 when ``lk'`` is 1, ``Iv >= AMP``, and the
+predicted phase ``θp = (θ + LD) mod 2**32`` lies in the window, that is
+``(θp - 2**31 + W * 2**23) mod 2**32 < W * 2**24``. Otherwise it becomes 0.
+A tracker that stops, restarts or loses lock thus has ``rq = 0`` after that
+edge, and ``W = 0`` requests nothing.
+
+The predicted request of domain ``d`` is a register set at every edge to the
+OR of ``rq`` over the sites whose ``SITE_MASK`` has bit ``d`` set. It enters
+the stretch register of the domain at the next edge (see
+`Throttle and stretch`_). A locked site's request is high for ``W / 256`` of
+each period of its tone, within one cycle, and no domain gets a predicted
+request unless one of its mask sites is locked.
+
+Lock events
+~~~~~~~~~~~
+
+A tracker gains lock at an edge at which ``lk`` goes from 0 to 1, and loses
+lock at an edge at which ``lk`` goes from 1 to 0, whatever the cause (lost
+lock, a sensor fault or a disable). ``IRQ_STATUS.PHASE_LOST`` is set at every
+edge at which a tracker loses lock.
+
+Each site has a pending gained bit and a pending lost bit, each with the bin
+``j`` the tracker ran on at the event's edge. At every edge, when the holding
+register of the phase event source is empty or the arbiter takes it at that
+edge, the pending event of the lowest site is loaded, a gained event before
+a lost one of the same site, and its bit clears. Events of the present edge
+join the pending bits after the choice, and an event of a site whose bit of
+the same kind is still set leaves one pending event with the newer bin. No
+phase event is lost at the holding register. Reset clears every pending bit.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - Lock gained and lock lost of one site pending together
+     - The gained event is logged first.
+   * - A site's flag drops and its bin's settings change while it is locked
+     - The tracker runs on with its seed, ``F`` and ``θ``.
+   * - ``PHASE_CTRL.ENABLE`` cleared while trackers are locked
+     - Every locked tracker loses lock at the edge after the write, each
+       raises a lost event, and ``IRQ_STATUS.PHASE_LOST`` is set.
+   * - A loop setting and ``PHASE_CTRL`` written while ``ENABLE`` is 1
+     - The loop setting write completes with ``PSLVERR``. Clear
+       ``ENABLE`` first, then write the loop settings.
+   * - Predicted request and level 2 on one domain
+     - ``o_clk_stretch`` is high. The two terms are ORed.
+
 Event log and snapshots
 -----------------------
 
@@ -1836,8 +2121,14 @@ timestamp of the cycle that this edge ends.
      - 0
      - the edge that loads the core from the pending mask (see
        `LDO faults`_)
+   * - ``3S + 21``
+     - 11 ``PHASE_LOCK``
+     - site
+     - [7:0] bin ``j``, [8] 1 for lock gained, 0 for lock lost
+     - the edge that loads the event from the pending bits (see
+       `Lock events`_)
 
-There are ``NUM_SOURCES = 3S + 21`` sources. Interrupt status bits of the
+There are ``NUM_SOURCES = 3S + 22`` sources. Interrupt status bits of the
 same events are set at the same edges, except ``DVFS_FAULT``, which is set one
 edge before its log event enters, and ``LDO_FAULT``, which is set at the fault
 edge.
@@ -2132,6 +2423,9 @@ Interrupts
    * - 11
      - ``LDO_FAULT``
      - the fault edge of a core (see `LDO faults`_)
+   * - 12
+     - ``PHASE_LOST``
+     - a tracker loses lock (see `Lock events`_)
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2203,7 +2497,7 @@ Requests that meet
 Register map
 ~~~~~~~~~~~~
 
-Address bits [15:12] select a region. Regions 0xC to 0xF are reserved.
+Address bits [15:12] select a region. Regions 0xD to 0xF are reserved.
 
 Global region, 0x0000
 ^^^^^^^^^^^^^^^^^^^^^
@@ -2223,15 +2517,15 @@ Global region, 0x0000
      - ``BUILD``
      - RO
      - [7:0] NUM_CORES, [15:8] NUM_SITES, [23:16] NUM_BINS;
-       [27:24] ``MINOR`` 1; [31:28] ``MAJOR`` 1
+       [27:24] ``MINOR`` 2; [31:28] ``MAJOR`` 1
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
-     - [11:0] as above, 0
+     - [12:0] as above, 0
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
-     - [11:0], 0
+     - [12:0], 0
    * - 0x010
      - ``COMMIT``
      - CMD
@@ -2252,8 +2546,8 @@ Global region, 0x0000
 
 ``BUILD`` tells software which design it runs on. Its lower three bytes give
 the build's sizes, and ``MAJOR`` and ``MINOR`` give the release of this
-specification that the design implements, so this release reads 0x11 in
-``BUILD[31:24]`` (release 1.1). Both are constants of the design and do not
+specification that the design implements, so this release reads 0x12 in
+``BUILD[31:24]`` (release 1.2). Both are constants of the design and do not
 depend on the build.
 
 Sense region, 0x1000
@@ -2829,13 +3123,81 @@ value of every field is legal. The state fields read the lane as it is in
 the cycle of the read, with ``SWITCHED`` judged against the present
 ``LDO_SWITCH``.
 
+Phase region, 0xC000
+^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``PHASE_CTRL``
+     - RW
+     - [0] ``ENABLE``, 0
+   * - 0x004
+     - ``PHASE_SITE_EN``
+     - RW
+     - [15:0] enable of each site, 0. Bits of sites at or above
+       ``NUM_SITES`` read 0 and ignore writes.
+   * - 0x008
+     - ``STRETCH_LEAD``
+     - RW
+     - [7:0] ``L``, cycles, 0
+   * - 0x00C
+     - ``STRETCH_WIDTH``
+     - RW
+     - [7:0] ``W``, 1/256 of a turn, 64
+   * - 0x010
+     - ``PHASE_LOOP``
+     - RW, locked
+     - [3:0] ``DCS``, 8; [12:8] ``LPO``, 4; [20:16] ``KPO``, 9;
+       [28:24] ``KIO``, 16
+   * - 0x014
+     - ``PHASE_RANGE``
+     - RW, locked
+     - [27:0] ``RANGE``, 4,194,304
+   * - 0x018
+     - ``PHASE_AMP``
+     - RW, locked
+     - [15:0] ``AMP``, 1,024
+   * - 0x01C
+     - ``PHASE_SETTLE``
+     - RW, locked
+     - [15:0] ``SETTLE``, cycles, 2,048
+   * - 0x020
+     - ``PHASE_LOCK``
+     - RW, locked
+     - [15:0] ``LOCKN``, 256; [31:16] ``UNLOCKN``, 512
+   * - 0x100 + 16 s
+     - ``PHASE_STATE``
+     - RO
+     - [0] ``RUNNING`` (``st`` is ``SEED`` or ``TRACK``), 0; [1] ``LOCKED``
+       (``lk``), 0; [2] ``SETTLED`` (``n >= SETTLE``), 0; [3] ``SEEDING``
+       (``st`` is ``SEED``), 0; [11:8] ``BIN`` (``j``), 0
+   * - 0x104 + 16 s
+     - ``PHASE_FREQ``
+     - RO
+     - [31:0] ``F``, 2**32 a turn per cycle, 0
+   * - 0x108 + 16 s
+     - ``PHASE_AMP_I``
+     - RO
+     - [31:0] ``Iv``, signed, 0
+
+A write to a locked register while ``PHASE_CTRL.ENABLE`` is 1 completes with
+``PSLVERR`` and changes nothing. Every value of every field is legal
+otherwise. ``PHASE_STATE``, ``PHASE_FREQ`` and ``PHASE_AMP_I`` are mapped for
+``s < NUM_SITES``, and offset 0x10C + 16 s is not mapped. They read the
+tracker as it is in the cycle of the read.
+
 Outside this release
 --------------------
 
 Every unit named in this document is built and wired at the top level. The
-later work (phase-aligned clock stretching, budget sharing between sockets,
-guardband tracking and learned voltage-frequency curves) is not part of this
-release.
+later work that remains (budget sharing between sockets, guardband tracking
+and learned voltage-frequency curves) is not part of this release.
 
 Unit interfaces
 ---------------
@@ -2864,7 +3226,8 @@ core, domain or level.
        ``o_miss_set``, ``o_stuck_set``, ``o_fault_enter``
    * - ``wk_droop``
      - ``i_site_level``, ``i_site_mask``, ``i_cfg``, ``i_damp_pulse``,
-       ``i_ldo_allow``, ``i_ldo_stall``, ``i_ldo_droop_level``
+       ``i_ldo_allow``, ``i_ldo_stall``, ``i_ldo_droop_level``,
+       ``i_predict``
      - ``o_core_throttle``, ``o_clk_stretch``, ``o_domain_level``,
        ``o_escalate``, ``o_ldo_regulate``
    * - ``wk_alloc``
@@ -2885,6 +3248,12 @@ core, domain or level.
        ``i_event_ready``
      - ``o_allow``, ``o_stall``, ``o_vid``, ``o_held_vid``, ``o_status``,
        ``o_fault``, ``o_fault_set``, ``o_event_valid``, ``o_event_core``
+   * - ``wk_phase``
+     - ``i_cfg``, ``i_site_enable``, ``i_cal_sample``, ``i_site_fault``,
+       ``i_bin_flag``, ``i_bin_avg``, ``i_res_valid``, ``i_res_bin``,
+       ``i_res``, ``i_ratio``, ``i_site_mask``, ``i_event_ready``
+     - ``o_predict``, ``o_status``, ``o_lost``, ``o_event_valid``,
+       ``o_event``
    * - ``wk_decim``
      - ``i_sample``, ``i_ratio``, ``i_restart``
      - ``o_strobe``, ``o_sample``
@@ -2980,3 +3349,13 @@ and ``o_event_core`` offer the lowest pending core, and ``i_event_ready`` of
 the event log is high when the LDO source's holding register is empty or
 taken at this edge. ``o_fault_set`` is high in a cycle whose edge is a fault
 edge of some core.
+
+``wk_phase`` takes the spectrum input ``o_cal_sample`` and ``o_site_fault``
+of ``wk_sense``, the bin flags and averages of ``wk_resdet``, and the result
+stream of ``wk_goertzel``, from which it keeps the word of each bin's last
+result. ``i_ratio`` is the ratio in force. ``o_predict`` is the registered
+predicted request per domain, which ``wk_droop`` ORs into its stretch
+register. ``o_lost`` is high in a cycle whose edge is a lock loss of some
+tracker. ``o_event_valid`` and ``o_event`` offer the next pending lock event,
+and ``i_event_ready`` is high when the phase source's holding register is
+empty or taken at this edge.

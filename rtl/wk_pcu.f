@@ -4,6 +4,7 @@ wk_telem_pkg.sv
 wk_cap_pkg.sv
 wk_damp_pkg.sv
 wk_ldo_pkg.sv
+wk_phase_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
