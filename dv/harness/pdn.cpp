@@ -68,6 +68,8 @@ double Pdn::step(double total_amps) {
 void Pdn::sense(std::mt19937_64& rng, int64_t dut_cycle, const std::array<double, kNumDomains>& domain_volts,
                 const std::array<double, kNumDomains>& domain_amps, std::vector<uint16_t>& code,
                 std::vector<bool>& valid) {
+  rail_in_volts_ = domain_volts;
+  rail_in_amps_ = domain_amps;
   std::normal_distribution<double> gauss(0.0, 1.0);
   for (int i = 0; i < kNumSites; ++i) {
     PdnSensor& site = sensors[i];

@@ -56,6 +56,12 @@ class Pdn {
              const std::array<double, kNumDomains>& domain_amps, std::vector<uint16_t>& code,
              std::vector<bool>& valid);
 
+  // Rail of a domain in the cycle that the last sense() was for: the domain's regulator voltage
+  // less the whole package droop and the local drop of the domain's own current, in volts
+  double rail_volts(int domain) const {
+    return rail_in_volts_[domain] - droop_ - settings_.r_local * rail_in_amps_[domain];
+  }
+
   std::vector<PdnSensor> sensors;
 
  private:
@@ -63,6 +69,8 @@ class Pdn {
   double b0_ = 0, b1_ = 0, b2_ = 0, a1_ = 0, a2_ = 0;
   double x1_ = 0, x2_ = 0, y1_ = 0, y2_ = 0;
   double droop_ = 0;
+  std::array<double, kNumDomains> rail_in_volts_{};
+  std::array<double, kNumDomains> rail_in_amps_{};
 };
 
 // Peak-to-peak and tone amplitude of a signal over a window
