@@ -1809,13 +1809,13 @@ changes nothing, so the loop settings never change under a running tracker.
      - 8
      - pole of the DC blocker, ``1 - 2**-DCS``
    * - ``LPO``
-     - 4
+     - 3
      - low-pass shift above the base ``K``
    * - ``KPO``
-     - 9
+     - 6
      - proportional shift above ``K``
    * - ``KIO``
-     - 16
+     - 11
      - integral shift above ``2 K``
    * - ``RANGE``
      - 4,194,304
@@ -3153,8 +3153,8 @@ Phase region, 0xC000
    * - 0x010
      - ``PHASE_LOOP``
      - RW, locked
-     - [3:0] ``DCS``, 8; [12:8] ``LPO``, 4; [20:16] ``KPO``, 9;
-       [28:24] ``KIO``, 16
+     - [3:0] ``DCS``, 8; [12:8] ``LPO``, 3; [20:16] ``KPO``, 6;
+       [28:24] ``KIO``, 11
    * - 0x014
      - ``PHASE_RANGE``
      - RW, locked

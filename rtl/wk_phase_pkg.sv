@@ -43,9 +43,9 @@ package wk_phase_pkg;
 
   // Reset values of the settings
   localparam logic [PHASE_DC_SHIFT_W-1:0] PHASE_DCS_RESET = 4'd8;
-  localparam logic [PHASE_SHIFT_W-1:0] PHASE_LPO_RESET = 5'd4;
-  localparam logic [PHASE_SHIFT_W-1:0] PHASE_KPO_RESET = 5'd9;
-  localparam logic [PHASE_SHIFT_W-1:0] PHASE_KIO_RESET = 5'd16;
+  localparam logic [PHASE_SHIFT_W-1:0] PHASE_LPO_RESET = 5'd3;
+  localparam logic [PHASE_SHIFT_W-1:0] PHASE_KPO_RESET = 5'd6;
+  localparam logic [PHASE_SHIFT_W-1:0] PHASE_KIO_RESET = 5'd11;
   localparam logic [PHASE_RANGE_W-1:0] PHASE_RANGE_RESET = 28'd4194304;
   localparam logic [PHASE_AMP_W-1:0] PHASE_AMP_RESET = 16'd1024;
   localparam logic [PHASE_COUNT_W-1:0] PHASE_SETTLE_RESET = 16'd2048;
