@@ -15,6 +15,7 @@ module wk_droop
     input  logic         [  NUM_CORES-1:0] i_ldo_allow,
     input  logic         [  NUM_CORES-1:0] i_ldo_stall,
     input  throttle_t                      i_ldo_droop_level,
+    input  logic         [NUM_DOMAINS-1:0] i_predict,
     output throttle_t    [  NUM_CORES-1:0] o_core_throttle,
     output logic         [NUM_DOMAINS-1:0] o_clk_stretch,
     output throttle_t    [NUM_DOMAINS-1:0] o_domain_level,
@@ -95,7 +96,7 @@ module wk_droop
       throttle_r <= throttle_nxt;
       regulate_r <= regulate_nxt;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
-        stretch_r[d] <= domain_level[d] >= STRETCH_LEVEL;
+        stretch_r[d] <= (domain_level[d] >= STRETCH_LEVEL) || i_predict[d];
       end
     end
   end
@@ -112,6 +113,7 @@ module wk_droop
   throttle_t [NUM_DOMAINS-1:0] check_level_r;
   throttle_t [NUM_DOMAINS-1:0] check_min_throttle;
   throttle_t                   check_droop_level_r;
+  logic      [NUM_DOMAINS-1:0] check_predict_r;
   logic      [  NUM_CORES-1:0] check_allow_r;
   logic      [  NUM_CORES-1:0] check_stall_r;
   logic      [NUM_DOMAINS-1:0] check_regulating;
@@ -120,6 +122,7 @@ module wk_droop
   logic                        check_bound_met;
   logic                        check_follow_met;
   logic                        check_stretch_met;
+  logic                        check_widen_met;
   logic                        check_bypass_bound_met;
   logic                        check_bypass_follow_met;
   logic                        check_stall_met;
@@ -128,6 +131,7 @@ module wk_droop
     check_live_r <= i_rst_n;
     check_level_r <= domain_level;
     check_droop_level_r <= i_ldo_droop_level;
+    check_predict_r <= i_predict;
     check_allow_r <= i_ldo_allow;
     check_stall_r <= i_ldo_stall;
     if (!i_rst_n) begin
@@ -177,10 +181,14 @@ module wk_droop
     end
     check_bound_met = 1'b1;
     check_stretch_met = 1'b1;
+    check_widen_met = 1'b1;
     check_bypass_bound_met = 1'b1;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (check_min_throttle[d] < check_need_late_r[d]) check_bound_met = 1'b0;
-      if (o_clk_stretch[d] != (check_level_r[d] >= STRETCH_LEVEL)) check_stretch_met = 1'b0;
+      if (o_clk_stretch[d] != ((check_level_r[d] >= STRETCH_LEVEL) || check_predict_r[d])) begin
+        check_stretch_met = 1'b0;
+      end
+      if (check_level_r[d] >= STRETCH_LEVEL && !o_clk_stretch[d]) check_widen_met = 1'b0;
       if (check_regulating[d] && check_droop_level_r != '0 &&
           check_need_late_r[d] >= check_droop_level_r) begin
         check_bypass_bound_met = 1'b0;
@@ -209,9 +217,13 @@ module wk_droop
   assert property (@(posedge i_clk) !i_rst_n || !check_live_r || check_stall_met)
   else $error("stalled core not at the top throttle level");
 
-  // Stretch follows the domain level with the throttle
+  // Stretch follows the domain level with the throttle, ORed with the predicted request
   assert property (@(posedge i_clk) !i_rst_n || !check_live_r || check_stretch_met)
-  else $error("clock stretch out of step with the domain level");
+  else $error("clock stretch out of step with the domain level and prediction");
+
+  // The predicted term only widens stretch, so level 2 and above always stretch
+  assert property (@(posedge i_clk) !i_rst_n || !check_live_r || check_widen_met)
+  else $error("clock stretch dropped at level 2 or above");
 
   // Outputs are quiet after a reset edge
   assert property (@(posedge i_clk) !i_rst_n || check_live_r ||

@@ -275,6 +275,7 @@ module wk_pcu
       .i_ldo_allow      (ldo_allow),
       .i_ldo_stall      (ldo_stall),
       .i_ldo_droop_level(ldo_cfg.droop_level),
+      .i_predict        ('0),
       .o_clk_stretch    (o_clk_stretch),
       .o_domain_level   (domain_level),
       .o_escalate       (escalate),
