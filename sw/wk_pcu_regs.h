@@ -19,6 +19,7 @@
 #define WK_PCU_REGION_DVFS               0x9000u
 #define WK_PCU_REGION_LOG                0xA000u
 #define WK_PCU_REGION_LDO                0xB000u
+#define WK_PCU_REGION_PHASE              0xC000u
 
 /* Global region */
 #define WK_PCU_ID                        0x0000u
@@ -32,13 +33,13 @@
 #define WK_PCU_BUILD_BINS_MASK           0x00FF0000u
 #define WK_PCU_BUILD_MINOR_SHIFT         24u
 #define WK_PCU_BUILD_MINOR_MASK          0x0F000000u
-#define WK_PCU_BUILD_MINOR_VALUE         1u
+#define WK_PCU_BUILD_MINOR_VALUE         2u
 #define WK_PCU_BUILD_MAJOR_SHIFT         28u
 #define WK_PCU_BUILD_MAJOR_MASK          0xF0000000u
 #define WK_PCU_BUILD_MAJOR_VALUE         1u
 #define WK_PCU_IRQ_STATUS                0x0008u
 #define WK_PCU_IRQ_ENABLE                0x000Cu
-#define WK_PCU_IRQ_MASK                  0x00000FFFu
+#define WK_PCU_IRQ_MASK                  0x00001FFFu
 #define WK_PCU_IRQ_SENSE_FAULT           (1u << 0)
 #define WK_PCU_IRQ_DVFS_FAULT            (1u << 1)
 #define WK_PCU_IRQ_DROOP_ESCALATE        (1u << 2)
@@ -51,6 +52,7 @@
 #define WK_PCU_IRQ_LOG_DROP              (1u << 9)
 #define WK_PCU_IRQ_NO_SNAPSHOT           (1u << 10)
 #define WK_PCU_IRQ_LDO_FAULT             (1u << 11)
+#define WK_PCU_IRQ_PHASE_LOST            (1u << 12)
 #define WK_PCU_COMMIT                    0x0010u
 #define WK_PCU_COMMIT_SPECTRUM           (1u << 0)
 #define WK_PCU_COMMIT_LOOP               (1u << 1)
@@ -364,6 +366,56 @@
 #define WK_PCU_LDO_CORE_STATE_HELD_SHIFT 16u
 #define WK_PCU_LDO_CORE_STATE_HELD_MASK  0x00FF0000u
 
+/* Phase region, tracker of site s */
+#define WK_PCU_PHASE_CTRL                0xC000u
+#define WK_PCU_PHASE_CTRL_ENABLE         (1u << 0)
+#define WK_PCU_PHASE_SITE_EN             0xC004u
+#define WK_PCU_PHASE_SITE_EN_MASK        0x0000FFFFu
+#define WK_PCU_STRETCH_LEAD              0xC008u
+#define WK_PCU_STRETCH_LEAD_MASK         0x000000FFu
+#define WK_PCU_STRETCH_WIDTH             0xC00Cu
+#define WK_PCU_STRETCH_WIDTH_MASK        0x000000FFu
+#define WK_PCU_STRETCH_WIDTH_RESET       64u
+#define WK_PCU_PHASE_LOOP                0xC010u
+#define WK_PCU_PHASE_LOOP_DCS_SHIFT      0u
+#define WK_PCU_PHASE_LOOP_DCS_MASK       0x0000000Fu
+#define WK_PCU_PHASE_LOOP_DCS_RESET      8u
+#define WK_PCU_PHASE_LOOP_LPO_SHIFT      8u
+#define WK_PCU_PHASE_LOOP_LPO_MASK       0x00001F00u
+#define WK_PCU_PHASE_LOOP_LPO_RESET      4u
+#define WK_PCU_PHASE_LOOP_KPO_SHIFT      16u
+#define WK_PCU_PHASE_LOOP_KPO_MASK       0x001F0000u
+#define WK_PCU_PHASE_LOOP_KPO_RESET      9u
+#define WK_PCU_PHASE_LOOP_KIO_SHIFT      24u
+#define WK_PCU_PHASE_LOOP_KIO_MASK       0x1F000000u
+#define WK_PCU_PHASE_LOOP_KIO_RESET      16u
+#define WK_PCU_PHASE_RANGE               0xC014u
+#define WK_PCU_PHASE_RANGE_MASK          0x0FFFFFFFu
+#define WK_PCU_PHASE_RANGE_RESET         4194304u
+#define WK_PCU_PHASE_AMP                 0xC018u
+#define WK_PCU_PHASE_AMP_MASK            0x0000FFFFu
+#define WK_PCU_PHASE_AMP_RESET           1024u
+#define WK_PCU_PHASE_SETTLE              0xC01Cu
+#define WK_PCU_PHASE_SETTLE_MASK         0x0000FFFFu
+#define WK_PCU_PHASE_SETTLE_RESET        2048u
+#define WK_PCU_PHASE_LOCK                0xC020u
+#define WK_PCU_PHASE_LOCK_LOCKN_SHIFT    0u
+#define WK_PCU_PHASE_LOCK_LOCKN_MASK     0x0000FFFFu
+#define WK_PCU_PHASE_LOCK_LOCKN_RESET    256u
+#define WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT  16u
+#define WK_PCU_PHASE_LOCK_UNLOCKN_MASK   0xFFFF0000u
+#define WK_PCU_PHASE_LOCK_UNLOCKN_RESET  512u
+#define WK_PCU_PHASE_SITE_STRIDE         16u
+#define WK_PCU_PHASE_STATE(s)            (0xC100u + WK_PCU_PHASE_SITE_STRIDE * (s))
+#define WK_PCU_PHASE_STATE_RUNNING       (1u << 0)
+#define WK_PCU_PHASE_STATE_LOCKED        (1u << 1)
+#define WK_PCU_PHASE_STATE_SETTLED       (1u << 2)
+#define WK_PCU_PHASE_STATE_SEEDING       (1u << 3)
+#define WK_PCU_PHASE_STATE_BIN_SHIFT     8u
+#define WK_PCU_PHASE_STATE_BIN_MASK      0x00000F00u
+#define WK_PCU_PHASE_FREQ(s)             (0xC104u + WK_PCU_PHASE_SITE_STRIDE * (s))
+#define WK_PCU_PHASE_AMP_I(s)            (0xC108u + WK_PCU_PHASE_SITE_STRIDE * (s))
+
 /* Event log entry, LOG_DATA_LO fields */
 #define WK_PCU_LOG_ENTRY_DATA_SHIFT      0u
 #define WK_PCU_LOG_ENTRY_DATA_MASK       0x0000FFFFu
@@ -373,6 +425,8 @@
 #define WK_PCU_LOG_ENTRY_TYPE_MASK       0xFF000000u
 #define WK_PCU_LOG_ENTRY_SLOT_MASK       0x000000FFu
 #define WK_PCU_LOG_ENTRY_NO_SNAPSHOT     (1u << 8)
+#define WK_PCU_LOG_ENTRY_PHASE_BIN_MASK  0x000000FFu
+#define WK_PCU_LOG_ENTRY_PHASE_GAINED    (1u << 8)
 
 /* Event log entry types */
 #define WK_PCU_EVENT_NONE                0u
@@ -386,6 +440,7 @@
 #define WK_PCU_EVENT_LIMIT               8u
 #define WK_PCU_EVENT_THERMAL             9u
 #define WK_PCU_EVENT_LDO_FAULT           10u
+#define WK_PCU_EVENT_PHASE_LOCK          11u
 
 /* DVFS fault causes */
 #define WK_PCU_CAUSE_NONE                0u
