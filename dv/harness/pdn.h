@@ -41,6 +41,8 @@ class Pdn {
 
   void configure(const PdnSettings& settings);
   const PdnSettings& settings() const { return settings_; }
+  // Change the sensor noise without touching the PDN state
+  void set_noise_codes(double codes) { settings_.noise_codes = codes; }
 
   // Impedance magnitude at a frequency, from the continuous model
   double impedance(double hz) const;
