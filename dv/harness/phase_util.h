@@ -1,0 +1,303 @@
+// Set-up shared by the phase scenarios
+#pragma once
+
+#include <algorithm>
+#include <cmath>
+#include <cstdint>
+#include <memory>
+#include <vector>
+
+#include "loop_util.h"
+
+// Phase region names not yet in the register header. Each is defined here only
+// while the header lacks it, so that the header's own name wins once it lands.
+#ifndef WK_PCU_REGION_PHASE
+#define WK_PCU_REGION_PHASE 0xC000u
+#endif
+#ifndef WK_PCU_PHASE_CTRL
+#define WK_PCU_PHASE_CTRL 0xC000u
+#endif
+#ifndef WK_PCU_PHASE_CTRL_ENABLE
+#define WK_PCU_PHASE_CTRL_ENABLE (1u << 0)
+#endif
+#ifndef WK_PCU_PHASE_SITE_EN
+#define WK_PCU_PHASE_SITE_EN 0xC004u
+#endif
+#ifndef WK_PCU_STRETCH_LEAD
+#define WK_PCU_STRETCH_LEAD 0xC008u
+#endif
+#ifndef WK_PCU_STRETCH_WIDTH
+#define WK_PCU_STRETCH_WIDTH 0xC00Cu
+#endif
+#ifndef WK_PCU_PHASE_LOOP
+#define WK_PCU_PHASE_LOOP 0xC010u
+#endif
+#ifndef WK_PCU_PHASE_LOOP_DCS_SHIFT
+#define WK_PCU_PHASE_LOOP_DCS_SHIFT 0u
+#endif
+#ifndef WK_PCU_PHASE_LOOP_LPO_SHIFT
+#define WK_PCU_PHASE_LOOP_LPO_SHIFT 8u
+#endif
+#ifndef WK_PCU_PHASE_LOOP_KPO_SHIFT
+#define WK_PCU_PHASE_LOOP_KPO_SHIFT 16u
+#endif
+#ifndef WK_PCU_PHASE_LOOP_KIO_SHIFT
+#define WK_PCU_PHASE_LOOP_KIO_SHIFT 24u
+#endif
+#ifndef WK_PCU_PHASE_RANGE
+#define WK_PCU_PHASE_RANGE 0xC014u
+#endif
+#ifndef WK_PCU_PHASE_AMP
+#define WK_PCU_PHASE_AMP 0xC018u
+#endif
+#ifndef WK_PCU_PHASE_SETTLE
+#define WK_PCU_PHASE_SETTLE 0xC01Cu
+#endif
+#ifndef WK_PCU_PHASE_LOCK
+#define WK_PCU_PHASE_LOCK 0xC020u
+#endif
+#ifndef WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT
+#define WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT 16u
+#endif
+#ifndef WK_PCU_PHASE_STATE
+#define WK_PCU_PHASE_STATE(s) (0xC100u + 16u * (s))
+#endif
+#ifndef WK_PCU_PHASE_STATE_RUNNING
+#define WK_PCU_PHASE_STATE_RUNNING (1u << 0)
+#endif
+#ifndef WK_PCU_PHASE_STATE_LOCKED
+#define WK_PCU_PHASE_STATE_LOCKED (1u << 1)
+#endif
+#ifndef WK_PCU_PHASE_STATE_SETTLED
+#define WK_PCU_PHASE_STATE_SETTLED (1u << 2)
+#endif
+#ifndef WK_PCU_PHASE_STATE_SEEDING
+#define WK_PCU_PHASE_STATE_SEEDING (1u << 3)
+#endif
+#ifndef WK_PCU_PHASE_STATE_BIN_SHIFT
+#define WK_PCU_PHASE_STATE_BIN_SHIFT 8u
+#endif
+#ifndef WK_PCU_PHASE_STATE_BIN_MASK
+#define WK_PCU_PHASE_STATE_BIN_MASK 0x00000F00u
+#endif
+#ifndef WK_PCU_PHASE_FREQ
+#define WK_PCU_PHASE_FREQ(s) (0xC104u + 16u * (s))
+#endif
+#ifndef WK_PCU_PHASE_AMP_I
+#define WK_PCU_PHASE_AMP_I(s) (0xC108u + 16u * (s))
+#endif
+#ifndef WK_PCU_IRQ_PHASE_LOST
+#define WK_PCU_IRQ_PHASE_LOST (1u << 12)
+#endif
+#ifndef WK_PCU_EVENT_PHASE_LOCK
+#define WK_PCU_EVENT_PHASE_LOCK 11u
+#endif
+// End of the phase region names
+
+namespace wk {
+
+constexpr double kTurn = 4294967296.0;
+
+// Loop settings, at their reset values
+struct PhaseLoop {
+  uint32_t dcs = 8;
+  uint32_t lpo = 4;
+  uint32_t kpo = 9;
+  uint32_t kio = 16;
+  uint32_t range = 4194304;
+  uint32_t amp = 1024;
+  uint32_t settle = 2048;
+  uint32_t lock_count = 256;
+  uint32_t unlock_count = 512;
+};
+
+// Settings that take effect at once
+struct PhaseSetup {
+  uint32_t sites = (1u << kNumSites) - 1u;
+  uint32_t lead = 0;
+  uint32_t width = 64;
+};
+
+// Status of one tracker as PHASE_STATE, PHASE_FREQ and PHASE_AMP_I read it
+struct PhaseStatus {
+  bool running = false;
+  bool locked = false;
+  bool settled = false;
+  bool seeding = false;
+  int bin = 0;
+  uint32_t freq = 0;
+  int32_t amp_i = 0;
+
+  double freq_hz() const { return freq * kClockHz / kTurn; }
+};
+
+// Write the loop settings; the feature must be disabled
+inline void write_phase_loop(Context& ctx, const PhaseLoop& loop) {
+  ctx.write_ok(WK_PCU_PHASE_LOOP, (loop.dcs << WK_PCU_PHASE_LOOP_DCS_SHIFT) | (loop.lpo << WK_PCU_PHASE_LOOP_LPO_SHIFT) |
+                                      (loop.kpo << WK_PCU_PHASE_LOOP_KPO_SHIFT) |
+                                      (loop.kio << WK_PCU_PHASE_LOOP_KIO_SHIFT));
+  ctx.write_ok(WK_PCU_PHASE_RANGE, loop.range);
+  ctx.write_ok(WK_PCU_PHASE_AMP, loop.amp);
+  ctx.write_ok(WK_PCU_PHASE_SETTLE, loop.settle);
+  ctx.write_ok(WK_PCU_PHASE_LOCK, loop.lock_count | (loop.unlock_count << WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT));
+}
+
+// Write lead, width and site enables, then set the global enable
+inline void enable_phase(Context& ctx, const PhaseSetup& setup) {
+  ctx.write_ok(WK_PCU_STRETCH_LEAD, setup.lead);
+  ctx.write_ok(WK_PCU_STRETCH_WIDTH, setup.width);
+  ctx.write_ok(WK_PCU_PHASE_SITE_EN, setup.sites);
+  ctx.write_ok(WK_PCU_PHASE_CTRL, WK_PCU_PHASE_CTRL_ENABLE);
+}
+
+inline void disable_phase(Context& ctx) { ctx.write_ok(WK_PCU_PHASE_CTRL, 0); }
+
+inline PhaseStatus decode_phase_state(uint32_t word) {
+  PhaseStatus status;
+  status.running = (word & WK_PCU_PHASE_STATE_RUNNING) != 0;
+  status.locked = (word & WK_PCU_PHASE_STATE_LOCKED) != 0;
+  status.settled = (word & WK_PCU_PHASE_STATE_SETTLED) != 0;
+  status.seeding = (word & WK_PCU_PHASE_STATE_SEEDING) != 0;
+  status.bin = static_cast<int>((word & WK_PCU_PHASE_STATE_BIN_MASK) >> WK_PCU_PHASE_STATE_BIN_SHIFT);
+  return status;
+}
+
+inline PhaseStatus read_phase(Context& ctx, int site) {
+  PhaseStatus status = decode_phase_state(ctx.read(WK_PCU_PHASE_STATE(site)));
+  status.freq = ctx.read(WK_PCU_PHASE_FREQ(site));
+  status.amp_i = static_cast<int32_t>(ctx.read(WK_PCU_PHASE_AMP_I(site)));
+  return status;
+}
+
+// True when the phase region answers without PSLVERR
+inline bool phase_mapped(Context& ctx) { return !ctx.access(false, WK_PCU_PHASE_CTRL).error; }
+
+// Poll PHASE_STATE of every site in `sites` until each reads LOCKED. Fills the DUT
+// cycle of the read that first saw each lock (-1 for none) and returns true when
+// all locked within max_cycles.
+inline bool wait_phase_lock(Context& ctx, uint32_t sites, uint64_t max_cycles, std::vector<int64_t>& locked_at) {
+  locked_at.assign(kNumSites, -1);
+  const uint64_t end = ctx.cycle() + max_cycles;
+  while (ctx.cycle() < end) {
+    bool all = true;
+    for (int s = 0; s < kNumSites; ++s) {
+      if (!((sites >> s) & 1u) || locked_at[s] >= 0) continue;
+      if (ctx.read(WK_PCU_PHASE_STATE(s)) & WK_PCU_PHASE_STATE_LOCKED) {
+        locked_at[s] = ctx.dut_cycle();
+      } else {
+        all = false;
+      }
+    }
+    if (all) return true;
+  }
+  return false;
+}
+
+// Seed F0 that a tracker forms from a bin word at ratio R
+inline uint32_t phase_seed_of(uint32_t word, int decim) {
+  const uint64_t recip = ((1ull << 24) + static_cast<uint64_t>(decim) / 2) / static_cast<uint64_t>(decim);
+  return static_cast<uint32_t>((static_cast<uint64_t>(word) * recip) >> 16);
+}
+
+// A resonance pumped by the core load at its own frequency, with damping off
+struct ResonanceSetup {
+  LoopSpectrum spectrum;
+  double bin_offset_hz = 0.0;  // bin 0 sits this far above the resonance
+  double q = 6.0;
+  double snr_db = 0.0;  // 0: no sensor noise
+  int level = 5;
+  DetectSetup detect;
+};
+
+// Resonance and its sensing, from bring-up to the site flags
+class FlaggedResonance {
+ public:
+  explicit FlaggedResonance(const ResonanceSetup& setup) : setup_(setup) {}
+
+  const ResonanceSetup& setup() const { return setup_; }
+  PdnLoop& loop() { return *loop_; }
+  FlagWatch flags;
+  Bringup bringup;
+  double tone_codes = 0.0;   // tone amplitude at site 0, codes
+  double noise_codes = 0.0;  // sensor noise set from snr_db, rms codes
+  int64_t loop_start = -1;
+
+  double bin0_hz() const { return setup_.spectrum.f_res + setup_.bin_offset_hz; }
+  double bin_spacing_hz() const { return kClockHz / setup_.spectrum.decim / setup_.spectrum.block; }
+  uint64_t block_cycles() const {
+    return static_cast<uint64_t>(setup_.spectrum.block) * static_cast<uint64_t>(setup_.spectrum.decim);
+  }
+
+  // Bring the domains up, close the loop through the PDN, set the noise and program the bins
+  void start(Context& ctx) {
+    bringup.level = setup_.level;
+    bring_up(ctx, bringup);
+    if (!wait_domains_at(ctx, bringup.table, all_levels(setup_.level), 200000))
+      ctx.fail("domains did not reach level %d", setup_.level);
+    program_quiet_sites(ctx);
+    if (mapped(ctx, WK_PCU_DAMP_CTRL)) ctx.write_ok(WK_PCU_DAMP_CTRL, 0);
+
+    PdnSettings pdn;
+    pdn.f_res = setup_.spectrum.f_res;
+    pdn.q = setup_.q;
+    CoreLoadSettings load;
+    load.loop_hz = setup_.spectrum.f_res;
+    loop_ = std::make_unique<PdnLoop>(ctx, pdn, load);
+    loop_start = ctx.dut_cycle();
+    flags.attach(ctx);
+
+    // Measure the tone at site 0 without noise, then set the noise from the ratio
+    ctx.step(4096);
+    loop_->start_window();
+    ctx.step(16384);
+    loop_->measuring = false;
+    tone_codes = loop_->site_meters[0].tone_amplitude() / kSenseLsbVolts;
+    if (setup_.snr_db > 0.0) {
+      const double tone_power = tone_codes * tone_codes / 2.0;
+      const double quantization = 1.0 / 12.0;
+      noise_codes = std::sqrt(std::max(0.0, tone_power / std::pow(10.0, setup_.snr_db / 10.0) - quantization));
+      loop_->pdn.set_noise_codes(noise_codes);
+    }
+    ctx.info("resonance %.4f MHz, Q %.1f, tone %.1f codes at site 0, sensor noise %.2f codes rms (%.1f dB)",
+             setup_.spectrum.f_res / 1e6, setup_.q, tone_codes, noise_codes, setup_.snr_db);
+
+    // Bin 0 near the tone, the others spread over the passband
+    const LoopSpectrum& spec = setup_.spectrum;
+    const uint32_t ctrl = static_cast<uint32_t>(block_log_of(spec.block)) | (spec.window ? 1u << 4 : 0u) |
+                          (static_cast<uint32_t>(spec.decim) << 8);
+    ctx.write_ok(WK_PCU_SPEC_CTRL, ctrl);
+    for (int s = 0; s < kNumSites; ++s) {
+      for (int b = 0; b < kNumBins; ++b) {
+        const double hz = b == 0 ? bin0_hz() : bin_hz(spec, b);
+        ctx.write_ok(bin_word_addr(s, b), word_of(hz, spec.decim) | (1u << 31));
+      }
+    }
+    ctx.write_ok(WK_PCU_COMMIT, WK_PCU_COMMIT_SPECTRUM);
+    ctx.step(4096 + kNumSites * kNumBins + 64);
+  }
+
+  // Program detection; the flags follow after a few blocks
+  void detect(Context& ctx) {
+    detect_start = ctx.dut_cycle();
+    program_detect(ctx, setup_.detect);
+  }
+
+  // Wait until every site in `sites` has flagged; false on a time-out
+  bool wait_flags(Context& ctx, uint32_t sites, uint64_t max_cycles) {
+    return ctx.wait_until(
+        [&]() {
+          for (int s = 0; s < kNumSites; ++s)
+            if (((sites >> s) & 1u) && flags.rose[s] < 0) return false;
+          return true;
+        },
+        max_cycles);
+  }
+
+  int64_t detect_start = -1;
+
+ private:
+  ResonanceSetup setup_;
+  std::unique_ptr<PdnLoop> loop_;
+};
+
+}  // namespace wk
