@@ -9,113 +9,28 @@
 
 #include "loop_util.h"
 
-// Phase region names not yet in the register header. Each is defined here only
-// while the header lacks it, so that the header's own name wins once it lands.
-#ifndef WK_PCU_REGION_PHASE
-#define WK_PCU_REGION_PHASE 0xC000u
-#endif
-#ifndef WK_PCU_PHASE_CTRL
-#define WK_PCU_PHASE_CTRL 0xC000u
-#endif
-#ifndef WK_PCU_PHASE_CTRL_ENABLE
-#define WK_PCU_PHASE_CTRL_ENABLE (1u << 0)
-#endif
-#ifndef WK_PCU_PHASE_SITE_EN
-#define WK_PCU_PHASE_SITE_EN 0xC004u
-#endif
-#ifndef WK_PCU_STRETCH_LEAD
-#define WK_PCU_STRETCH_LEAD 0xC008u
-#endif
-#ifndef WK_PCU_STRETCH_WIDTH
-#define WK_PCU_STRETCH_WIDTH 0xC00Cu
-#endif
-#ifndef WK_PCU_PHASE_LOOP
-#define WK_PCU_PHASE_LOOP 0xC010u
-#endif
-#ifndef WK_PCU_PHASE_LOOP_DCS_SHIFT
-#define WK_PCU_PHASE_LOOP_DCS_SHIFT 0u
-#endif
-#ifndef WK_PCU_PHASE_LOOP_LPO_SHIFT
-#define WK_PCU_PHASE_LOOP_LPO_SHIFT 8u
-#endif
-#ifndef WK_PCU_PHASE_LOOP_KPO_SHIFT
-#define WK_PCU_PHASE_LOOP_KPO_SHIFT 16u
-#endif
-#ifndef WK_PCU_PHASE_LOOP_KIO_SHIFT
-#define WK_PCU_PHASE_LOOP_KIO_SHIFT 24u
-#endif
-#ifndef WK_PCU_PHASE_RANGE
-#define WK_PCU_PHASE_RANGE 0xC014u
-#endif
-#ifndef WK_PCU_PHASE_AMP
-#define WK_PCU_PHASE_AMP 0xC018u
-#endif
-#ifndef WK_PCU_PHASE_SETTLE
-#define WK_PCU_PHASE_SETTLE 0xC01Cu
-#endif
-#ifndef WK_PCU_PHASE_LOCK
-#define WK_PCU_PHASE_LOCK 0xC020u
-#endif
-#ifndef WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT
-#define WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT 16u
-#endif
-#ifndef WK_PCU_PHASE_STATE
-#define WK_PCU_PHASE_STATE(s) (0xC100u + 16u * (s))
-#endif
-#ifndef WK_PCU_PHASE_STATE_RUNNING
-#define WK_PCU_PHASE_STATE_RUNNING (1u << 0)
-#endif
-#ifndef WK_PCU_PHASE_STATE_LOCKED
-#define WK_PCU_PHASE_STATE_LOCKED (1u << 1)
-#endif
-#ifndef WK_PCU_PHASE_STATE_SETTLED
-#define WK_PCU_PHASE_STATE_SETTLED (1u << 2)
-#endif
-#ifndef WK_PCU_PHASE_STATE_SEEDING
-#define WK_PCU_PHASE_STATE_SEEDING (1u << 3)
-#endif
-#ifndef WK_PCU_PHASE_STATE_BIN_SHIFT
-#define WK_PCU_PHASE_STATE_BIN_SHIFT 8u
-#endif
-#ifndef WK_PCU_PHASE_STATE_BIN_MASK
-#define WK_PCU_PHASE_STATE_BIN_MASK 0x00000F00u
-#endif
-#ifndef WK_PCU_PHASE_FREQ
-#define WK_PCU_PHASE_FREQ(s) (0xC104u + 16u * (s))
-#endif
-#ifndef WK_PCU_PHASE_AMP_I
-#define WK_PCU_PHASE_AMP_I(s) (0xC108u + 16u * (s))
-#endif
-#ifndef WK_PCU_IRQ_PHASE_LOST
-#define WK_PCU_IRQ_PHASE_LOST (1u << 12)
-#endif
-#ifndef WK_PCU_EVENT_PHASE_LOCK
-#define WK_PCU_EVENT_PHASE_LOCK 11u
-#endif
-// End of the phase region names
-
 namespace wk {
 
 constexpr double kTurn = 4294967296.0;
 
 // Loop settings, at their reset values
 struct PhaseLoop {
-  uint32_t dcs = 8;
-  uint32_t lpo = 4;
-  uint32_t kpo = 9;
-  uint32_t kio = 16;
-  uint32_t range = 4194304;
-  uint32_t amp = 1024;
-  uint32_t settle = 2048;
-  uint32_t lock_count = 256;
-  uint32_t unlock_count = 512;
+  uint32_t dcs = WK_PCU_PHASE_LOOP_DCS_RESET;
+  uint32_t lpo = WK_PCU_PHASE_LOOP_LPO_RESET;
+  uint32_t kpo = WK_PCU_PHASE_LOOP_KPO_RESET;
+  uint32_t kio = WK_PCU_PHASE_LOOP_KIO_RESET;
+  uint32_t range = WK_PCU_PHASE_RANGE_RESET;
+  uint32_t amp = WK_PCU_PHASE_AMP_RESET;
+  uint32_t settle = WK_PCU_PHASE_SETTLE_RESET;
+  uint32_t lock_count = WK_PCU_PHASE_LOCK_LOCKN_RESET;
+  uint32_t unlock_count = WK_PCU_PHASE_LOCK_UNLOCKN_RESET;
 };
 
 // Settings that take effect at once
 struct PhaseSetup {
   uint32_t sites = (1u << kNumSites) - 1u;
   uint32_t lead = 0;
-  uint32_t width = 64;
+  uint32_t width = WK_PCU_STRETCH_WIDTH_RESET;
 };
 
 // Status of one tracker as PHASE_STATE, PHASE_FREQ and PHASE_AMP_I read it
