@@ -55,6 +55,7 @@ wk_regs_dvfs.sv
 wk_log.sv
 wk_snapshot.sv
 wk_regs_ldo.sv
+wk_regs_phase.sv
 wk_regs_log.sv
 wk_regs.sv
 wk_pcu.sv
