@@ -266,6 +266,15 @@ void Plants::tick(std::mt19937_64& rng, const PortSample& s) {
   std::vector<int> rail_after(kNumDomains);
   for (int d = 0; d < kNumDomains; ++d) rail_after[d] = vr[d].value;
   ldo.tick(s, rail_during, rail_after);
+
+  // Clock generators stretch the cycle stretch_latency after the request
+  const uint64_t in_force = s.cycle + stretch_latency;
+  for (uint64_t c = stretch_known_; c < in_force; ++c)
+    for (int d = 0; d < kNumDomains; ++d) stretch_record_[d][c % kStretchDepth] = 0;
+  for (int d = 0; d < kNumDomains; ++d)
+    stretch_record_[d][in_force % kStretchDepth] = s.rst_n && s.clk_stretch[d] ? 1 : 0;
+  stretch_known_ = std::max(stretch_known_, in_force + 1);
+  for (int d = 0; d < kNumDomains; ++d) stretched_cycles[d] += stretched(d, s.cycle) ? 1 : 0;
 }
 
 }  // namespace wk

@@ -147,6 +147,18 @@ class Plants {
   std::vector<int> rail_during = std::vector<int>(kNumDomains);
   std::vector<int> ratio_during = std::vector<int>(kNumDomains);
 
+  // Clock-generator stretch: cycles from the cycle in which o_clk_stretch rises
+  // to the first stretched cycle, the same on the fall
+  uint32_t stretch_latency = 0;
+  std::array<uint64_t, kNumDomains> stretched_cycles{};
+  // Stretch in force in a harness cycle; the record covers the last kStretchDepth cycles
+  bool stretch_known(uint64_t cycle) const {
+    return cycle < stretch_known_ && cycle + kStretchDepth >= stretch_known_;
+  }
+  bool stretched(int domain, uint64_t cycle) const {
+    return stretch_known(cycle) && stretch_record_[domain][cycle % kStretchDepth] != 0;
+  }
+
   void set_pdn(double f_res_hz, double q_value, double r);
   // Advance one site's PDN by a cycle with the given load current; returns the droop in volts
   double pdn_step(Site& site, double amps);
@@ -162,6 +174,11 @@ class Plants {
  private:
   double b0_ = 0, b1_ = 0, b2_ = 0, a1_ = 0, a2_ = 0;
   uint64_t lfsr_ = 0x9E3779B97F4A7C15ull;
+
+  static constexpr uint64_t kStretchDepth = 1u << 16;
+  std::vector<std::vector<uint8_t>> stretch_record_ =
+      std::vector<std::vector<uint8_t>>(kNumDomains, std::vector<uint8_t>(kStretchDepth, 0));
+  uint64_t stretch_known_ = 0;
 };
 
 }  // namespace wk
