@@ -16,6 +16,7 @@ void usage() {
       "              [--cycles N] [--progress N] [--opt key=value ...] [+verilator+...]\n"
       "              [--pl-short W] [--pl-long W] [--cur-limit A] [--window-ms N]\n"
       "              [--f-res HZ] [--q Q] [--decim R] [--block N]\n"
+      "              [--lead CYCLES] [--width W] [--snr DB]\n"
       "       wk_sim --list\n");
 }
 
@@ -92,6 +93,9 @@ int main(int argc, char** argv) {
       options.values["decim"] = value();
     } else if (arg == "--block") {
       options.values["block"] = value();
+    } else if (arg == "--lead" || arg == "--width" || arg == "--snr") {
+      // Stretch settings and the sensor tone-to-noise ratio, read by the phase scenarios
+      options.values[arg.substr(2)] = value();
     } else if (arg == "-h" || arg == "--help") {
       usage();
       return 0;
