@@ -17,6 +17,10 @@ package wk_phase_pkg;
   localparam int PHASE_LEAD_W = 8;
   localparam int PHASE_WIDTH_W = 8;
   localparam int PHASE_SITES_MAX = 16;
+  localparam int PHASE_BIN_W = 4;
+  localparam int PHASE_DC_W = 24;
+  localparam int PHASE_QUARTER_W = 9;
+  localparam int PHASE_RECIP_W = 23;
 
   // Sensor-to-phase plus request-to-port delay, in cycles
   localparam int PHASE_DELAY = 6;
