@@ -23,7 +23,8 @@ module wk_regs_phase
     input  phase_status_t [NUM_SITES-1:0] i_status
 );
 
-  localparam int SITE_INDEX_W = 4;
+  localparam int SITE_INDEX_W = $clog2(PHASE_SITES_MAX);
+  localparam int STRIDE_LOG = $clog2(PHASE_SITE_STRIDE);
   localparam int LPO_LSB = 8;
   localparam int KPO_LSB = 16;
   localparam int KIO_LSB = 24;
@@ -66,7 +67,7 @@ module wk_regs_phase
   // Decode the bus offset
   always_comb begin
     reg_sel   = PHASE_NONE;
-    reg_index = i_offset[7:4];
+    reg_index = i_offset[STRIDE_LOG+:SITE_INDEX_W];
     unique case (i_offset[11:8])
       REG_PHASE_CTRL[11:8]: begin
         unique case ({
@@ -86,7 +87,7 @@ module wk_regs_phase
       end
       REG_PHASE_SITE[11:8]: begin
         if (32'(reg_index) < NUM_SITES) begin
-          unique case (i_offset[3:2])
+          unique case (i_offset[STRIDE_LOG-1:2])
             2'd0:    reg_sel = PHASE_STATE;
             2'd1:    reg_sel = PHASE_FREQ;
             2'd2:    reg_sel = PHASE_AMP_I;
