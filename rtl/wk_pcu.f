@@ -43,6 +43,10 @@ wk_dvfs_seq.sv
 wk_dvfs.sv
 wk_ldo_lane.sv
 wk_ldo.sv
+wk_phase_table.sv
+wk_phase_recip.sv
+wk_phase_lane.sv
+wk_phase.sv
 wk_regs_sense.sv
 wk_regs_droop.sv
 wk_regs_spectrum.sv
