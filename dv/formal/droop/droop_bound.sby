@@ -1,6 +1,8 @@
-# Droop bound and LDO bypass at 2 sites and 4 cores, with the site settings held and four gains.
-# prove: k-induction over the bound, the bypass checks in fv_droop_bound.sv and the units' own
-# assertions. Depth 7 is the least at which the induction closes.
+# Droop bound and LDO bypass at 2 sites and 4 cores, with the site settings held and four gains,
+# and a free predicted request per domain.
+# prove: k-induction over the throttle and stretch bounds, the stretch as the level-2 term ORed
+# with the prediction, the bypass checks in fv_droop_bound.sv and the units' own assertions.
+# Depth 7 is the least at which the induction closes.
 # cover: a regulating core is bypassed by a crossing at the last edge of the bound. This first
 # happens at step 8, past the prove task's base case, so a fault in the bypass shows there only
 # as a failed induction step.

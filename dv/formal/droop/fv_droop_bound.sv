@@ -18,7 +18,8 @@ module fv_droop_bound
     input logic             [  NUM_CORES-1:0] i_damp_pulse,
     input logic             [  NUM_CORES-1:0] i_ldo_allow,
     input logic             [  NUM_CORES-1:0] i_ldo_stall,
-    input throttle_t                          i_ldo_droop_level
+    input throttle_t                          i_ldo_droop_level,
+    input logic             [NUM_DOMAINS-1:0] i_predict
 );
 
   localparam int NUM_FLAGS = 2;
@@ -28,6 +29,7 @@ module fv_droop_bound
   localparam logic [CAL_GAIN_W-1:0] GAIN_PLANT = 14'h2800;
   localparam logic [CAL_GAIN_W-1:0] GAIN_LEAST = 14'h0001;
   localparam logic [CAL_GAIN_W-1:0] GAIN_MOST = 14'h3fff;
+  localparam throttle_t STRETCH_LEVEL = throttle_t'(2);
 
   typedef logic signed [CHECK_W-1:0] check_t;
 
@@ -77,6 +79,7 @@ module fv_droop_bound
       .i_ldo_allow      (i_ldo_allow),
       .i_ldo_stall      (i_ldo_stall),
       .i_ldo_droop_level(i_ldo_droop_level),
+      .i_predict        (i_predict),
       .o_core_throttle  (core_throttle),
       .o_clk_stretch    (clk_stretch),
       .o_domain_level   (domain_level),
@@ -181,6 +184,27 @@ module fv_droop_bound
     end
   end
 
+  // Stretch every domain crossed at level 2 after edge n+4, and OR the prediction of the
+  // previous edge into the domain level's stretch once an edge has passed since reset
+  logic [NUM_DOMAINS-1:0] predict_r;
+  logic                   stretch_bound_met;
+  logic                   stretch_added_met;
+
+  always_ff @(posedge i_clk) begin
+    predict_r <= i_predict;
+  end
+
+  always_comb begin
+    stretch_bound_met = 1'b1;
+    stretch_added_met = 1'b1;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (need_late_r[d] >= STRETCH_LEVEL && !clk_stretch[d]) stretch_bound_met = 1'b0;
+      if (live_r != '0 && clk_stretch[d] != (level_r[d] >= STRETCH_LEVEL || predict_r[d])) begin
+        stretch_added_met = 1'b0;
+      end
+    end
+  end
+
   // Find a regulating core that a crossing bypasses at the last edge the bound allows, with its
   // allowance still set, so that the bypass checks are shown to fire from reset
   logic [NUM_CORES-1:0] allow_r;
@@ -226,6 +250,10 @@ module fv_droop_bound
 
   a_bound :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || bound_met);
+  a_stretch_bound :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || stretch_bound_met);
+  a_stretch_added :
+  assert property (@(posedge i_clk) !started_r || !i_rst_n || stretch_added_met);
   a_bypass_bound :
   assert property (@(posedge i_clk) !started_r || !i_rst_n || bypass_bound_met);
   a_bypass_level :
@@ -236,6 +264,12 @@ module fv_droop_bound
   a_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bound_met)
   else $error("droop bound missed");
+  a_stretch_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stretch_bound_met)
+  else $error("stretch bound missed");
+  a_stretch_added :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) stretch_added_met)
+  else $error("stretch is not the domain level's stretch ORed with the prediction");
   a_bypass_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) bypass_bound_met)
   else $error("LDO bypass bound missed");

@@ -21,10 +21,14 @@ module tb_droop_bound;
   logic             [  NUM_CORES-1:0] ldo_allow;
   logic             [  NUM_CORES-1:0] ldo_stall;
   throttle_t                          ldo_droop_level;
+  logic             [NUM_DOMAINS-1:0] predict;
 
   int                                 crossings;
   int                                 bypasses;
   int                                 bound_bypasses;
+  int                                 added_stretches;
+  int                                 joined_stretches;
+  logic             [             31:0] predict_draw;
 
   fv_droop_bound #(
       .NUM_SITES(NUM_SITES),
@@ -42,7 +46,8 @@ module tb_droop_bound;
       .i_damp_pulse     (damp_pulse),
       .i_ldo_allow      (ldo_allow),
       .i_ldo_stall      (ldo_stall),
-      .i_ldo_droop_level(ldo_droop_level)
+      .i_ldo_droop_level(ldo_droop_level),
+      .i_predict        (predict)
   );
 
   always #1 clk = ~clk;
@@ -84,7 +89,20 @@ module tb_droop_bound;
     if (rst_n && u_bound.bypass_seen) bound_bypasses++;
   end
 
+  // Count stretches that the prediction added on its own and that met a level-2 stretch, so that
+  // a run that never exercises the OR is caught
+  always @(posedge clk) begin
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (rst_n && u_bound.live_r != '0 && u_bound.predict_r[d]) begin
+        if (u_bound.level_r[d] >= 2) joined_stretches++;
+        else added_stretches++;
+      end
+    end
+  end
+
   initial begin
+    added_stretches = 0;
+    joined_stretches = 0;
     crossings = 0;
     bypasses = 0;
     bound_bypasses = 0;
@@ -95,6 +113,8 @@ module tb_droop_bound;
     ldo_allow = '0;
     ldo_stall = '0;
     ldo_droop_level = '0;
+    predict = '0;
+    predict_draw = 32'h2545f491;
 
     // Hold one set of settings for the run, since the bound assumes them still
     for (int s = 0; s < NUM_SITES; s++) begin
@@ -133,6 +153,14 @@ module tb_droop_bound;
         damp_pulse <= NUM_CORES'($urandom);
         ldo_allow  <= NUM_CORES'($urandom) | NUM_CORES'($urandom);
         ldo_stall  <= ($urandom_range(31) == 0) ? NUM_CORES'($urandom) : '0;
+        // Drive the prediction in bursts like a request window, and at random on some domains.
+        // It draws from a generator of its own to leave the other inputs as they were drawn before.
+        predict_draw = predict_draw ^ (predict_draw << 13);
+        predict_draw = predict_draw ^ (predict_draw >> 17);
+        predict_draw = predict_draw ^ (predict_draw << 5);
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+          predict[d] <= ((cycle + 11 * d) % 48 < 12) || (predict_draw[4*d+:4] == '0);
+        end
         if ($urandom_range(999) == 0) ldo_droop_level <= throttle_t'($urandom_range(3));
         else if (cycle == 0) ldo_droop_level <= throttle_t'($urandom_range(1, 3));
         @(posedge clk);
@@ -145,6 +173,12 @@ module tb_droop_bound;
       $error("tb_droop_bound: only %0d cores held in bypass by a droop", bypasses);
     if (bound_bypasses == 0)
       $error("tb_droop_bound: no regulating core was bypassed at the last edge of the bound");
+    if (added_stretches < CYCLES / 100)
+      $error("tb_droop_bound: only %0d stretches added by the prediction", added_stretches);
+    if (joined_stretches < CYCLES / 1000)
+      $error("tb_droop_bound: only %0d predictions met a level-2 stretch", joined_stretches);
+    $display("tb_droop_bound: %0d predicted stretches alone, %0d beside a level-2 stretch",
+             added_stretches, joined_stretches);
     $display("tb_droop_bound: %0d cycles, %0d crossings, %0d droop bypasses of allowed cores",
              CYCLES, crossings, bypasses);
     $display("tb_droop_bound: %0d edges bypassed a regulating core at the last edge of the bound",
