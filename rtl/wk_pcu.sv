@@ -7,6 +7,7 @@ module wk_pcu
   import wk_cap_pkg::*;
   import wk_damp_pkg::*;
   import wk_ldo_pkg::*;
+  import wk_phase_pkg::*;
 #(
     parameter  int NUM_CORES   = 32,
     parameter  int NUM_SITES   = 8,
@@ -142,6 +143,17 @@ module wk_pcu
   logic                [   EVENT_INDEX_W-1:0]               ldo_event_core;
   logic                                                     ldo_event_ready;
 
+  // Phase tracking
+  phase_cfg_t                                               phase_cfg;
+  logic                [       NUM_SITES-1:0]               phase_site_enable;
+  phase_status_t       [       NUM_SITES-1:0]               phase_status;
+  logic                [     NUM_DOMAINS-1:0]               phase_predict;
+  logic                                                     phase_lost;
+  logic                                                     phase_event_valid;
+  log_event_t                                               phase_event;
+  logic                                                     phase_event_ready;
+  logic                [         DECIM_W-1:0]               decim_ratio_used_r;
+
   // Spectrum path
   logic                                                     spec_commit;
   logic                                                     spec_pending;
@@ -275,7 +287,7 @@ module wk_pcu
       .i_ldo_allow      (ldo_allow),
       .i_ldo_stall      (ldo_stall),
       .i_ldo_droop_level(ldo_cfg.droop_level),
-      .i_predict        ('0),
+      .i_predict        (phase_predict),
       .o_clk_stretch    (o_clk_stretch),
       .o_domain_level   (domain_level),
       .o_escalate       (escalate),
@@ -364,6 +376,44 @@ module wk_pcu
       .o_sweep_done      (sweep_done),
       .o_sweep_peak_word (sweep_peak_word),
       .o_sweep_peak_power(sweep_peak_power)
+  );
+
+  // ------------------------------------------------------------------
+  // Phase tracking
+
+  // Follow the decimator's own ratio register, which takes the new ratio at the edge that ends
+  // the restart cycle, so the trackers see the ratio the decimator uses in each cycle
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      decim_ratio_used_r <= DECIM_W'(DECIM_MIN);
+    end else if (decim_restart) begin
+      decim_ratio_used_r <= decim_ratio;
+    end
+  end
+
+  wk_phase #(
+      .NUM_SITES(NUM_SITES),
+      .NUM_BINS (NUM_BINS)
+  ) u_phase (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_cfg        (phase_cfg),
+      .i_site_enable(phase_site_enable),
+      .i_cal_sample (cal_sample),
+      .i_site_fault (site_fault),
+      .i_bin_flag   (bin_flag),
+      .i_bin_avg    (bin_avg),
+      .i_res_valid  (res_valid),
+      .i_res_bin    (res_bin),
+      .i_res        (res),
+      .i_ratio      (decim_ratio_used_r),
+      .i_site_mask  (site_mask),
+      .i_event_ready(phase_event_ready),
+      .o_predict    (phase_predict),
+      .o_status     (phase_status),
+      .o_lost       (phase_lost),
+      .o_event_valid(phase_event_valid),
+      .o_event      (phase_event)
   );
 
   // ------------------------------------------------------------------
@@ -536,111 +586,118 @@ module wk_pcu
       .NUM_SITES(NUM_SITES),
       .NUM_BINS (NUM_BINS)
   ) u_regs (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_psel            (i_psel),
-      .i_penable         (i_penable),
-      .i_pwrite          (i_pwrite),
-      .i_paddr           (i_paddr),
-      .i_pwdata          (i_pwdata),
-      .i_pstrb           (i_pstrb),
-      .o_prdata          (o_prdata),
-      .o_pready          (o_pready),
-      .o_pslverr         (o_pslverr),
-      .o_irq             (o_irq),
-      .i_period_strobe   (period_strobe),
-      .i_timestamp       (timestamp),
-      .i_therm_trip      (therm_trip_sync),
-      .o_site_cfg        (site_cfg),
-      .o_fault_cfg       (fault_cfg),
-      .i_site_level      (site_level),
-      .i_cal_sample      (cal_sample),
-      .i_site_fault      (site_fault),
-      .i_miss_set        (miss_set),
-      .i_stuck_set       (stuck_set),
-      .i_fault_enter     (fault_enter),
-      .o_site_mask       (site_mask),
-      .o_droop_cfg       (droop_cfg),
-      .i_domain_level    (domain_level),
-      .i_escalate        (escalate),
-      .o_spec_commit     (spec_commit),
-      .i_spec_pending    (spec_pending),
-      .i_spec_tag        (spec_tag),
-      .i_spec_cfg_active (spec_cfg_active),
-      .i_block_count     (block_count),
-      .i_res_valid       (res_valid),
-      .i_res_bin         (res_bin),
-      .i_res             (res),
-      .i_wide_valid      (wide_valid),
-      .i_wide_power      (wide_power),
-      .i_wide_ok         (wide_ok),
-      .i_wide_tag        (wide_tag),
-      .o_spec_cfg_shadow (spec_cfg_shadow),
-      .o_word_shadow     (word_shadow),
-      .o_enable_shadow   (enable_shadow),
-      .o_resdet_cfg      (resdet_cfg),
-      .o_sweep_cfg       (sweep_cfg),
-      .o_sweep_start     (sweep_start),
-      .i_site_flag       (site_flag),
-      .i_bin_flag        (bin_flag),
-      .i_avg             (bin_avg),
-      .i_res_set         (res_set),
-      .i_res_clear       (res_clear),
-      .i_sweep_done      (sweep_done),
-      .i_sweep_site      (EVENT_INDEX_W'(sweep_site)),
-      .i_sweep_peak_word (sweep_peak_word),
-      .i_sweep_peak_power(sweep_peak_power),
-      .o_damp_cfg        (damp_cfg),
-      .i_damp_tight      (damp_tight),
-      .o_telem_cfg       (telem_cfg),
-      .i_package_energy  (package_energy),
-      .i_period_energy   (period_energy),
-      .i_period_current  (period_current),
-      .i_power_short     (power_short),
-      .i_power_long      (power_long),
-      .i_current_avg     (current_avg),
-      .i_domain_energy   (domain_energy),
-      .i_periods         (periods),
-      .i_domain_hot      (domain_hot),
-      .i_trip            (trip),
-      .i_therm_event     (therm_event),
-      .o_cap_cfg         (cap_cfg),
-      .i_budget          (budget),
-      .i_binding         (binding),
-      .i_outputs         (limit_outputs),
-      .i_integral        (limit_integral),
-      .i_limit_event     (limit_event),
-      .o_budget_ceil     (budget_ceil),
-      .o_boost_quantum   (boost_quantum),
-      .o_core_min        (core_min),
-      .o_core_weight     (core_weight),
-      .i_core_grant      (o_core_grant),
-      .i_domain_target   (domain_target),
-      .i_domain_req      (domain_req),
-      .i_alloc_done      (alloc_done),
-      .i_grant_sum       (grant_sum),
-      .i_alloc_budget    (alloc_budget),
-      .i_scaled          (alloc_scaled),
-      .i_alloc_cycles    (alloc_cycles),
-      .o_dvfs_cfg        (dvfs_cfg),
-      .o_vf              (vf),
-      .o_vf_pending      (vf_pending),
-      .o_fault_clear     (fault_clear),
-      .o_stray_clear     (stray_clear),
-      .i_dvfs_status     (dvfs_status),
-      .i_dvfs_active     (dvfs_active),
-      .i_dvfs_fault_set  (dvfs_fault_set),
-      .i_stray_count     (stray_count),
-      .i_stray_event     (stray_event),
-      .o_ldo_cfg         (ldo_cfg),
-      .o_ldo_core_cfg    (ldo_core_cfg),
-      .o_ldo_fault_clear (ldo_fault_clear),
-      .i_ldo_status      (ldo_status),
-      .i_ldo_held_vid    (ldo_held_vid),
-      .i_ldo_fault_set   (ldo_fault_set),
-      .i_ldo_event_valid (ldo_event_valid),
-      .i_ldo_event_core  (ldo_event_core),
-      .o_ldo_event_ready (ldo_event_ready)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_psel             (i_psel),
+      .i_penable          (i_penable),
+      .i_pwrite           (i_pwrite),
+      .i_paddr            (i_paddr),
+      .i_pwdata           (i_pwdata),
+      .i_pstrb            (i_pstrb),
+      .o_prdata           (o_prdata),
+      .o_pready           (o_pready),
+      .o_pslverr          (o_pslverr),
+      .o_irq              (o_irq),
+      .i_period_strobe    (period_strobe),
+      .i_timestamp        (timestamp),
+      .i_therm_trip       (therm_trip_sync),
+      .o_site_cfg         (site_cfg),
+      .o_fault_cfg        (fault_cfg),
+      .i_site_level       (site_level),
+      .i_cal_sample       (cal_sample),
+      .i_site_fault       (site_fault),
+      .i_miss_set         (miss_set),
+      .i_stuck_set        (stuck_set),
+      .i_fault_enter      (fault_enter),
+      .o_site_mask        (site_mask),
+      .o_droop_cfg        (droop_cfg),
+      .i_domain_level     (domain_level),
+      .i_escalate         (escalate),
+      .o_spec_commit      (spec_commit),
+      .i_spec_pending     (spec_pending),
+      .i_spec_tag         (spec_tag),
+      .i_spec_cfg_active  (spec_cfg_active),
+      .i_block_count      (block_count),
+      .i_res_valid        (res_valid),
+      .i_res_bin          (res_bin),
+      .i_res              (res),
+      .i_wide_valid       (wide_valid),
+      .i_wide_power       (wide_power),
+      .i_wide_ok          (wide_ok),
+      .i_wide_tag         (wide_tag),
+      .o_spec_cfg_shadow  (spec_cfg_shadow),
+      .o_word_shadow      (word_shadow),
+      .o_enable_shadow    (enable_shadow),
+      .o_resdet_cfg       (resdet_cfg),
+      .o_sweep_cfg        (sweep_cfg),
+      .o_sweep_start      (sweep_start),
+      .i_site_flag        (site_flag),
+      .i_bin_flag         (bin_flag),
+      .i_avg              (bin_avg),
+      .i_res_set          (res_set),
+      .i_res_clear        (res_clear),
+      .i_sweep_done       (sweep_done),
+      .i_sweep_site       (EVENT_INDEX_W'(sweep_site)),
+      .i_sweep_peak_word  (sweep_peak_word),
+      .i_sweep_peak_power (sweep_peak_power),
+      .o_damp_cfg         (damp_cfg),
+      .i_damp_tight       (damp_tight),
+      .o_telem_cfg        (telem_cfg),
+      .i_package_energy   (package_energy),
+      .i_period_energy    (period_energy),
+      .i_period_current   (period_current),
+      .i_power_short      (power_short),
+      .i_power_long       (power_long),
+      .i_current_avg      (current_avg),
+      .i_domain_energy    (domain_energy),
+      .i_periods          (periods),
+      .i_domain_hot       (domain_hot),
+      .i_trip             (trip),
+      .i_therm_event      (therm_event),
+      .o_cap_cfg          (cap_cfg),
+      .i_budget           (budget),
+      .i_binding          (binding),
+      .i_outputs          (limit_outputs),
+      .i_integral         (limit_integral),
+      .i_limit_event      (limit_event),
+      .o_budget_ceil      (budget_ceil),
+      .o_boost_quantum    (boost_quantum),
+      .o_core_min         (core_min),
+      .o_core_weight      (core_weight),
+      .i_core_grant       (o_core_grant),
+      .i_domain_target    (domain_target),
+      .i_domain_req       (domain_req),
+      .i_alloc_done       (alloc_done),
+      .i_grant_sum        (grant_sum),
+      .i_alloc_budget     (alloc_budget),
+      .i_scaled           (alloc_scaled),
+      .i_alloc_cycles     (alloc_cycles),
+      .o_dvfs_cfg         (dvfs_cfg),
+      .o_vf               (vf),
+      .o_vf_pending       (vf_pending),
+      .o_fault_clear      (fault_clear),
+      .o_stray_clear      (stray_clear),
+      .i_dvfs_status      (dvfs_status),
+      .i_dvfs_active      (dvfs_active),
+      .i_dvfs_fault_set   (dvfs_fault_set),
+      .i_stray_count      (stray_count),
+      .i_stray_event      (stray_event),
+      .o_ldo_cfg          (ldo_cfg),
+      .o_ldo_core_cfg     (ldo_core_cfg),
+      .o_ldo_fault_clear  (ldo_fault_clear),
+      .i_ldo_status       (ldo_status),
+      .i_ldo_held_vid     (ldo_held_vid),
+      .i_ldo_fault_set    (ldo_fault_set),
+      .i_ldo_event_valid  (ldo_event_valid),
+      .i_ldo_event_core   (ldo_event_core),
+      .o_ldo_event_ready  (ldo_event_ready),
+      .o_phase_cfg        (phase_cfg),
+      .o_phase_site_enable(phase_site_enable),
+      .i_phase_status     (phase_status),
+      .i_phase_lost       (phase_lost),
+      .i_phase_event_valid(phase_event_valid),
+      .i_phase_event      (phase_event),
+      .o_phase_event_ready(phase_event_ready)
   );
 
   // ------------------------------------------------------------------
@@ -696,6 +753,22 @@ module wk_pcu
   endproperty
   a_ldo_fault_bypass :
   assert property (p_ldo_fault_bypass);
+
+  // The trackers see the ratio held in the decimator
+  property p_phase_ratio;
+    @(posedge i_clk) disable iff (!i_rst_n) decim_ratio_used_r == u_decim.ratio_r;
+  endproperty
+  a_phase_ratio :
+  assert property (p_phase_ratio);
+
+  // No domain gets a predicted request two edges after the feature is off
+  property p_phase_off_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        !phase_cfg.enable, 2
+    ) |-> (phase_predict == '0);
+  endproperty
+  a_phase_off_quiet :
+  assert property (p_phase_off_quiet);
 
   // Sweep settings hold while a sweep runs
   property p_sweep_cfg_hold;

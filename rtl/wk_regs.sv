@@ -7,6 +7,7 @@ module wk_regs
   import wk_cap_pkg::*;
   import wk_damp_pkg::*;
   import wk_ldo_pkg::*;
+  import wk_phase_pkg::*;
 #(
     parameter  int NUM_CORES   = 32,
     parameter  int NUM_SITES   = 8,
@@ -142,7 +143,16 @@ module wk_regs
     input  logic                                 i_ldo_fault_set,
     input  logic                                 i_ldo_event_valid,
     input  logic             [EVENT_INDEX_W-1:0] i_ldo_event_core,
-    output logic                                 o_ldo_event_ready
+    output logic                                 o_ldo_event_ready,
+
+    // Phase tracking
+    output phase_cfg_t                    o_phase_cfg,
+    output logic          [NUM_SITES-1:0] o_phase_site_enable,
+    input  phase_status_t [NUM_SITES-1:0] i_phase_status,
+    input  logic                          i_phase_lost,
+    input  logic                          i_phase_event_valid,
+    input  log_event_t                    i_phase_event,
+    output logic                          o_phase_event_ready
 );
 
   localparam int NUM_REGIONS = 16;
@@ -329,6 +339,7 @@ module wk_regs
   assign irq_set[IRQ_LOG_DROP] = log_drop_irq;
   assign irq_set[IRQ_NO_SNAPSHOT] = no_snapshot_irq;
   assign irq_set[IRQ_LDO_FAULT] = i_ldo_fault_set;
+  assign irq_set[IRQ_PHASE_LOST] = i_phase_lost;
 
   assign irq_clear = (region_write[REGION_GLOBAL] && global_sel_r == GLOBAL_IRQ_STATUS) ?
       i_pwdata[IRQ_W-1:0] : '0;
@@ -469,41 +480,44 @@ module wk_regs
       .NUM_SITES(NUM_SITES),
       .NUM_BINS (NUM_BINS)
   ) u_log (
-      .i_clk             (i_clk),
-      .i_rst_n           (i_rst_n),
-      .i_sel             (region_sel[REGION_LOG]),
-      .i_offset          (addr_offset),
-      .i_wdata           (i_pwdata),
-      .i_write           (region_write[REGION_LOG]),
-      .i_read            (region_read[REGION_LOG]),
-      .o_mapped          (region_mapped[REGION_LOG]),
-      .o_write_legal     (region_legal[REGION_LOG]),
-      .o_rdata           (region_rdata[REGION_LOG]),
-      .o_read_wait       (read_stall),
-      .i_time            (i_timestamp[31:0]),
-      .i_fault_enter     (i_fault_enter),
-      .i_miss_set        (i_miss_set),
-      .i_stuck_set       (i_stuck_set),
-      .i_escalate        (i_escalate),
-      .i_res_set         (i_res_set),
-      .i_res_clear       (i_res_clear),
-      .i_sweep_done      (i_sweep_done),
-      .i_sweep_site      (i_sweep_site),
-      .i_sweep_peak_power(i_sweep_peak_power),
-      .i_dvfs_fault_set  (i_dvfs_fault_set),
-      .i_dvfs_status     (i_dvfs_status),
-      .i_stray_event     (i_stray_event),
-      .i_limit_event     (i_limit_event),
-      .i_limit_data      (EVENT_DATA_W'(i_binding)),
-      .i_therm_event     (i_therm_event),
-      .i_therm_data      (EVENT_DATA_W'({i_trip, i_domain_hot})),
-      .i_ldo_event_valid (i_ldo_event_valid),
-      .i_ldo_event_core  (i_ldo_event_core),
-      .o_ldo_event_ready (o_ldo_event_ready),
-      .i_avg             (i_avg),
-      .o_irq_log         (log_irq),
-      .o_irq_drop        (log_drop_irq),
-      .o_irq_no_snapshot (no_snapshot_irq)
+      .i_clk              (i_clk),
+      .i_rst_n            (i_rst_n),
+      .i_sel              (region_sel[REGION_LOG]),
+      .i_offset           (addr_offset),
+      .i_wdata            (i_pwdata),
+      .i_write            (region_write[REGION_LOG]),
+      .i_read             (region_read[REGION_LOG]),
+      .o_mapped           (region_mapped[REGION_LOG]),
+      .o_write_legal      (region_legal[REGION_LOG]),
+      .o_rdata            (region_rdata[REGION_LOG]),
+      .o_read_wait        (read_stall),
+      .i_time             (i_timestamp[31:0]),
+      .i_fault_enter      (i_fault_enter),
+      .i_miss_set         (i_miss_set),
+      .i_stuck_set        (i_stuck_set),
+      .i_escalate         (i_escalate),
+      .i_res_set          (i_res_set),
+      .i_res_clear        (i_res_clear),
+      .i_sweep_done       (i_sweep_done),
+      .i_sweep_site       (i_sweep_site),
+      .i_sweep_peak_power (i_sweep_peak_power),
+      .i_dvfs_fault_set   (i_dvfs_fault_set),
+      .i_dvfs_status      (i_dvfs_status),
+      .i_stray_event      (i_stray_event),
+      .i_limit_event      (i_limit_event),
+      .i_limit_data       (EVENT_DATA_W'(i_binding)),
+      .i_therm_event      (i_therm_event),
+      .i_therm_data       (EVENT_DATA_W'({i_trip, i_domain_hot})),
+      .i_ldo_event_valid  (i_ldo_event_valid),
+      .i_ldo_event_core   (i_ldo_event_core),
+      .o_ldo_event_ready  (o_ldo_event_ready),
+      .i_phase_event_valid(i_phase_event_valid),
+      .i_phase_event      (i_phase_event),
+      .o_phase_event_ready(o_phase_event_ready),
+      .i_avg              (i_avg),
+      .o_irq_log          (log_irq),
+      .o_irq_drop         (log_drop_irq),
+      .o_irq_no_snapshot  (no_snapshot_irq)
   );
 
   wk_regs_spectrum #(
@@ -640,8 +654,26 @@ module wk_regs
       .i_held_vid    (i_ldo_held_vid)
   );
 
-  // Reserve regions 0xC to 0xF
-  for (genvar region = 32'(REGION_LDO) + 1; region < NUM_REGIONS; region++) begin : g_reserved
+  wk_regs_phase #(
+      .NUM_SITES(NUM_SITES)
+  ) u_phase (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_sel        (region_sel[REGION_PHASE]),
+      .i_offset     (addr_offset),
+      .i_wdata      (i_pwdata),
+      .i_write      (region_write[REGION_PHASE]),
+      .i_read       (region_read[REGION_PHASE]),
+      .o_mapped     (region_mapped[REGION_PHASE]),
+      .o_write_legal(region_legal[REGION_PHASE]),
+      .o_rdata      (region_rdata[REGION_PHASE]),
+      .o_cfg        (o_phase_cfg),
+      .o_site_enable(o_phase_site_enable),
+      .i_status     (i_phase_status)
+  );
+
+  // Reserve regions 0xD to 0xF
+  for (genvar region = 32'(REGION_PHASE) + 1; region < NUM_REGIONS; region++) begin : g_reserved
     assign region_mapped[region] = 1'b0;
     assign region_legal[region]  = 1'b0;
     assign region_rdata[region]  = '0;
@@ -757,6 +789,24 @@ module wk_regs
   endproperty
   a_ldo_fault_irq :
   assert property (p_ldo_fault_irq);
+
+  // A lock loss sets its status bit at that edge
+  property p_phase_lost_irq;
+    @(posedge i_clk) disable iff (!i_rst_n) i_phase_lost |=> irq_status_r[IRQ_PHASE_LOST];
+  endproperty
+  a_phase_lost_irq :
+  assert property (p_phase_lost_irq);
+
+  // A loop setting write while the trackers are enabled completes with an error
+  property p_phase_locked_error;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_psel && !i_penable && i_pwrite && i_paddr[15:12] == REGION_PHASE &&
+       i_paddr[11:2] inside {REG_PHASE_LOOP[11:2], REG_PHASE_RANGE[11:2], REG_PHASE_AMP[11:2],
+                             REG_PHASE_SETTLE[11:2], REG_PHASE_LOCK[11:2]} &&
+       o_phase_cfg.enable) |=> (o_pready && o_pslverr);
+  endproperty
+  a_phase_locked_error :
+  assert property (p_phase_locked_error);
 
   // Nothing completes in the first cycle out of reset
   property p_idle_after_reset;

@@ -43,6 +43,11 @@ module wk_regs_log
     input  logic [EVENT_INDEX_W-1:0] i_ldo_event_core,
     output logic                     o_ldo_event_ready,
 
+    // Phase lock events, offered one at a time
+    input  logic       i_phase_event_valid,
+    input  log_event_t i_phase_event,
+    output logic       o_phase_event_ready,
+
     // Bin averages for the snapshots
     input log_power_t [NUM_SITES*NUM_BINS-1:0] i_avg,
 
@@ -52,7 +57,7 @@ module wk_regs_log
     output logic o_irq_no_snapshot
 );
 
-  localparam int NUM_SOURCES = 3 * NUM_SITES + 21;
+  localparam int NUM_SOURCES = 3 * NUM_SITES + 22;
   localparam int SOURCE_ESCALATE = NUM_SITES;
   localparam int SOURCE_RES_SET = NUM_SITES + NUM_DOMAINS;
   localparam int SOURCE_RES_CLEAR = 2 * NUM_SITES + NUM_DOMAINS;
@@ -62,6 +67,7 @@ module wk_regs_log
   localparam int SOURCE_LIMIT = SOURCE_STRAY + 1;
   localparam int SOURCE_THERMAL = SOURCE_LIMIT + 1;
   localparam int SOURCE_LDO = SOURCE_THERMAL + 1;
+  localparam int SOURCE_PHASE = SOURCE_LDO + 1;
 
   localparam int SITE_W = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1;
   localparam int WORDS = (NUM_BINS + 1) / 2;
@@ -222,11 +228,14 @@ module wk_regs_log
     event_valid[SOURCE_LDO]         = i_ldo_event_valid && hold_ready[SOURCE_LDO];
     event_data[SOURCE_LDO].kind     = EVENT_LDO_FAULT;
     event_data[SOURCE_LDO].index    = i_ldo_event_core;
+    event_valid[SOURCE_PHASE]       = i_phase_event_valid && hold_ready[SOURCE_PHASE];
+    event_data[SOURCE_PHASE]        = i_phase_event;
   end
 
   // Offer the LDO unit its holding register only when a load cannot drop, so the
   // unit keeps the core pending until this edge takes it
   assign o_ldo_event_ready = hold_ready[SOURCE_LDO];
+  assign o_phase_event_ready = hold_ready[SOURCE_PHASE];
 
   // ------------------------------------------------------------------
   // Log and snapshot slots
@@ -396,6 +405,29 @@ module wk_regs_log
   endproperty
   a_ldo_loaded :
   assert property (p_ldo_loaded);
+
+  // A phase event is never dropped at its holding register, and enters it as offered
+  property p_phase_no_drop;
+    @(posedge i_clk) disable iff (!i_rst_n) !u_log.hold_drop[SOURCE_PHASE];
+  endproperty
+  a_phase_no_drop :
+  assert property (p_phase_no_drop);
+
+  property p_phase_loaded;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_phase_event_valid && o_phase_event_ready) |=>
+      (u_log.hold_valid_r[SOURCE_PHASE] && u_log.hold_event_r[SOURCE_PHASE] == $past(
+        i_phase_event
+    ));
+  endproperty
+  a_phase_loaded :
+  assert property (p_phase_loaded);
+
+  // The phase source offers only lock events
+  property p_phase_kind;
+    @(posedge i_clk) disable iff (!i_rst_n) i_phase_event_valid |-> i_phase_event.kind == EVENT_PHASE_LOCK;
+  endproperty
+  a_phase_kind :
+  assert property (p_phase_kind);
 
   // Keep each site's averages as they stood at its last set event
   log_power_t [NUM_SITES*NUM_BINS-1:0] set_avg_r;
