@@ -52,7 +52,12 @@ module tb_gate;
   localparam logic [ADDR_W-1:0] LDO_FAULT = 16'hB010;
   localparam logic [ADDR_W-1:0] LDO_HELD_VID = 16'hB020;
   localparam logic [ADDR_W-1:0] LDO_CORE_STATE = 16'hB200;
-  localparam logic [ADDR_W-1:0] UNMAPPED = 16'hC000;
+  localparam logic [ADDR_W-1:0] PHASE_CTRL = 16'hC000;
+  localparam logic [ADDR_W-1:0] STRETCH_WIDTH = 16'hC00C;
+  localparam logic [ADDR_W-1:0] PHASE_LOOP = 16'hC010;
+  localparam logic [ADDR_W-1:0] PHASE_STATE = 16'hC100;
+  localparam logic [ADDR_W-1:0] PHASE_HOLE = 16'hC10C;
+  localparam logic [ADDR_W-1:0] UNMAPPED = 16'hD000;
 
   // Droop settings: reference 16 * BOOT_VID, trip points below it
   localparam int BOOT_VID = 50;
@@ -156,6 +161,7 @@ module tb_gate;
   bit check_known;
   bit check_data_known;
   bit check_ldo_vid_zero;
+  bit check_stretch_low;
 
   // Clock, 400 MHz
   initial begin
@@ -212,6 +218,12 @@ module tb_gate;
     if (check_known && o_ldo_regulate !== '0) begin
       errors++;
       $error("gate: cycle %0d ldo regulate %b, expected bypass", cycle, o_ldo_regulate);
+    end
+
+    // Phase tracking stays off, so nothing stretches without a level-2 droop
+    if (check_stretch_low && o_clk_stretch !== '0) begin
+      errors++;
+      $error("gate: cycle %0d clock stretch %b, expected low", cycle, o_clk_stretch);
     end
 
     // Setpoint follows a nominal VID of 0 until the boot VID is written
@@ -351,6 +363,7 @@ module tb_gate;
     check_known = 1'b0;
     check_data_known = 1'b0;
     check_ldo_vid_zero = 1'b0;
+    check_stretch_low = 1'b0;
     i_rst_n = 1'b0;
     i_sense_code = '0;
     i_sense_valid = '0;
@@ -387,6 +400,7 @@ module tb_gate;
     wait_edges(1);
     check_known = 1'b1;
     check_ldo_vid_zero = 1'b1;
+    check_stretch_low = 1'b1;
     if (control_outputs() !== '0) begin
       errors++;
       $error(
@@ -401,10 +415,12 @@ module tb_gate;
     i_rst_n = 1'b1;
     check_data_known = 1'b1;
     $display("gate: reset released at cycle %0d, every output checked known from here on", cycle);
+    $display(
+        "gate: clock stretch checked low from the first reset edge until the second threshold");
 
     // Read reset values
     check_read("ID", ID, 32'h574B_5043);
-    check_read("BUILD", BUILD, {4'd1, 4'd1, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
+    check_read("BUILD", BUILD, {4'd1, 4'd2, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
     check_read("IRQ_STATUS", IRQ_STATUS, 32'h0000_0000);
     check_read("IRQ_ENABLE", IRQ_ENABLE, 32'h0000_0000);
     check_read("SITE_CAL", SITE_CAL, 32'h1000_0000);
@@ -417,14 +433,25 @@ module tb_gate;
     check_read("LDO_FAULT", LDO_FAULT, 32'h0000_0000);
     check_read("LDO_HELD_VID", LDO_HELD_VID, 32'h0000_00FF);
     check_read("LDO_CORE_STATE", LDO_CORE_STATE, 32'h00FF_0400);
+    check_read("PHASE_CTRL", PHASE_CTRL, 32'h0000_0000);
+    check_read("STRETCH_WIDTH", STRETCH_WIDTH, 32'h0000_0040);
+    check_read("PHASE_LOOP", PHASE_LOOP, 32'h0B06_0308);
+    check_read("PHASE_STATE", PHASE_STATE, 32'h0000_0000);
 
-    // Read an unmapped address
+    // Read an unmapped region and the hole after the phase registers of site 0
     apb_read(UNMAPPED, data, error);
     if (error !== 1'b1 || data !== '0) begin
       errors++;
       $error("gate: unmapped read: pslverr %b data 0x%08h, expected 1 and 0", error, data);
     end else begin
       $display("gate: unmapped read gives pslverr");
+    end
+    apb_read(PHASE_HOLE, data, error);
+    if (error !== 1'b1 || data !== '0) begin
+      errors++;
+      $error("gate: phase hole read: pslverr %b data 0x%08h, expected 1 and 0", error, data);
+    end else begin
+      $display("gate: phase hole read gives pslverr");
     end
 
     // Set up site 0 on domains 0 and 2
@@ -447,6 +474,7 @@ module tb_gate;
     droop_step("first threshold", CODE_LEVEL1, 1);
     wait_edges(SETTLE_CYCLES);
     check_read("DROOP_LEVEL at level 1", DROOP_LEVEL, 32'h0000_0011);
+    check_stretch_low = 1'b0;
     droop_step("second threshold", CODE_LEVEL2, 2);
     wait_edges(SETTLE_CYCLES);
 
@@ -455,6 +483,8 @@ module tb_gate;
     wait_edges(SETTLE_CYCLES);
     expect_value("throttle after recovery", 32'(o_core_throttle), 32'h0);
     expect_value("stretch after recovery", 32'(o_clk_stretch), 32'h0);
+    check_stretch_low = 1'b1;
+    wait_edges(SETTLE_CYCLES);
     expect_value("ldo vid after recovery", 32'(o_ldo_vid), {NUM_CORES{8'(BOOT_VID)}});
 
     if (errors == 0) begin
