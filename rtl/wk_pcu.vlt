@@ -3,6 +3,9 @@
 // The package holds constants for every unit and build, and a given build uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/wk_pkg.sv"
 
+// The phase package also holds the register offsets and reset values, which only the register block reads
+lint_off -rule UNUSEDPARAM -file "*/wk_phase_pkg.sv"
+
 // The droop unit applies the droop level of the LDO settings, and each lane reads the rest
 lint_off -rule UNUSEDSIGNAL -file "*/wk_ldo_lane.sv" -match "*'i_cfg'*"
 

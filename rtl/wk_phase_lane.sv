@@ -163,7 +163,8 @@ module wk_phase_lane
   logic                               zero_r;
   logic         [  PHASE_SHIFT_W-1:0] lead_bit_r;
   filter_t                            error_in_r;
-  logic signed  [         NORM_W-1:0] error_wide;
+  logic signed  [         NORM_W-1:0] error_scaled;
+  logic signed  [  PHASE_ERROR_W-1:0] error_norm;
   logic signed  [  PHASE_ERROR_W-1:0] error_r;
   logic signed  [   ERROR_GAIN_W-1:0] error_gain;
   logic signed  [   ERROR_GAIN_W-1:0] int_step;
@@ -393,12 +394,13 @@ module wk_phase_lane
   end
 
   // Normalize -Q by the leading one
-  assign error_wide = $signed({error_in_r, {PHASE_ERROR_FRAC{1'b0}}}) >>> lead_bit_r;
+  assign error_scaled = $signed({error_in_r, {PHASE_ERROR_FRAC{1'b0}}});
+  assign error_norm = PHASE_ERROR_W'(error_scaled >>> lead_bit_r);
 
   // Scale the error for both gains
   assign error_gain = $signed({error_r, {GAIN_SHIFT{1'b0}}});
-  assign int_step   = error_gain >>> int_shift;
-  assign freq_sum   = $signed({{(SUM_W - PHASE_W) {1'b0}}, freq_r}) + SUM_W'(int_step);
+  assign int_step = error_gain >>> int_shift;
+  assign freq_sum = $signed({{(SUM_W - PHASE_W) {1'b0}}, freq_r}) + SUM_W'(int_step);
 
   // Clamp F to the seed's range
   always_comb begin
@@ -461,7 +463,7 @@ module wk_phase_lane
       zero_r     <= norm_r == '0;
       lead_bit_r <= highest_bit(norm_r);
       error_in_r <= neg_q_r;
-      error_r    <= zero_r ? '0 : PHASE_ERROR_W'(error_wide);
+      error_r    <= zero_r ? '0 : error_norm;
       prop_r     <= PHASE_W'(error_gain >>> prop_shift);
       freq_r     <= freq_nxt;
       step_r     <= freq_r + prop_r;
@@ -505,12 +507,13 @@ module wk_phase_lane
   localparam logic [PHASE_FILTER_W-1:0] FILTER_BOUND = PHASE_FILTER_W'(2048 * 511 * 1024);
   localparam logic [MIX_W-1:0] MIX_BOUND = MIX_W'(2048 * 511);
 
-  logic                      active_r;
-  logic                      ended_r;
-  logic [PHASE_FILTER_W-1:0] abs_neg_q;
-  logic [PHASE_FILTER_W-1:0] abs_error_in;
-  logic [         MIX_W-1:0] abs_mix_i;
-  logic [         MIX_W-1:0] abs_mix_q;
+  logic                             active_r;
+  logic                             ended_r;
+  logic signed [        NORM_W-1:0] error_wide;
+  logic        [PHASE_FILTER_W-1:0] abs_neg_q;
+  logic        [PHASE_FILTER_W-1:0] abs_error_in;
+  logic        [         MIX_W-1:0] abs_mix_i;
+  logic        [         MIX_W-1:0] abs_mix_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -522,6 +525,7 @@ module wk_phase_lane
     end
   end
 
+  assign error_wide = error_scaled >>> lead_bit_r;
   assign abs_neg_q = neg_q_r[PHASE_FILTER_W-1] ? -neg_q_r : neg_q_r;
   assign abs_error_in = error_in_r[PHASE_FILTER_W-1] ? -error_in_r : error_in_r;
   assign abs_mix_i = mix_i_r[MIX_W-1] ? -mix_i_r : mix_i_r;
