@@ -1943,18 +1943,18 @@ One multiplier serves every tracker. A slot count ``k`` runs from 0 to
 reset. In a cycle ``t`` with ``k = s``, tracker ``s`` has the multiplier:
 
 - When ``st`` is ``SEED`` and ``si`` is 0, it issues its seed and ``si``
-  becomes 1. At edge ``t + 4``, provided the tracker has neither stopped
-  nor restarted since and does neither at that edge, ``F0`` becomes ``(sw * RECIP(sr)) >> 16`` (the seed
-  ``sw * 2**8 / R`` in turns per cycle), and at that edge ``F = F0``,
+  becomes 1. At edge ``t + 5``, provided the tracker has neither stopped
+  nor restarted since and does neither at that edge, ``F0`` becomes
+  ``(sw * RECIP(sr)) >> 16`` (the seed ``sw * 2**8 / R`` in turns per
+  cycle), and at that edge ``F = F0``,
   ``K = clz(F0)``, ``lo = max(F0 - RANGE, 0)``,
   ``hi = min(F0 + RANGE, 2**32 - 1)`` and ``st = TRACK``.
-- Otherwise it issues its lead, and at edge ``t + 4`` ``LD`` becomes
+- Otherwise it issues its lead, and at edge ``t + 5`` ``LD`` becomes
   ``((6 + L) * F) mod 2**32``, with ``L`` and ``F`` as they were in cycle
   ``t``.
 
-``LD`` is not cleared by a stop or a restart. A seed issued in a cycle ``t``
-is taken at edge ``t + 4`` at the latest ``NUM_SITES + 4`` edges after the
-start.
+``LD`` is not cleared by a stop or a restart. A tracker takes its seed at
+most ``NUM_SITES + 5`` edges after it starts.
 
 Loop
 ~~~~

@@ -25,7 +25,8 @@ package wk_phase_pkg;
   // Sensor-to-phase plus request-to-port delay, in cycles
   localparam int PHASE_DELAY = 6;
 
-  // Cycles from a multiplier issue to the edge that writes its product
+  // Cycles from a multiplier issue to the edge that writes its product register; the
+  // tracker takes the product at the edge after that
   localparam int PHASE_MUL_LATENCY = 4;
 
   // Fraction bits of the filters and of the error
