@@ -506,6 +506,46 @@ limiter starts from the ceiling, and the budget comes down more slowly than
 the 1 ms average climbs, so the test checks which input binds and does not
 judge settling.
 
+Phase-aligned stretch
+---------------------
+
+The phase scenarios pump a Q 6 resonance with the vector loop at its own
+frequency, damping off, and set the sensor noise from a tone-to-noise ratio
+of 20 dB. The alignment meter reads the supply minima in the PDN model and
+the stretch in force in the clock generators (see the harness guide). The
+tests are in ``dv/tests/test_list.d/phase_figures.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it exercises
+   * - ``stretch.1`` to ``.8``
+     - Resonances at 6.25, 12.5, 25 and 37.5 MHz at R = 4 and N = 256 and
+       1,024, with bin 0 placed half a bin spacing above the tone. Every
+       site must lock within 16,384 cycles of its flag. Over 2,000 periods
+       after lock (800 at 6.25 MHz) the stretch in force must cover the
+       minimum of every domain with a mask site in at least 95% of periods,
+       with the window centre within ``max(1, P / 16)`` cycles of it in at
+       least 95%. The reactive stretch alone is measured over as many
+       periods with the trackers disabled and comparator 2 tripping half the
+       tone amplitude below the mean, and is reported beside it
+   * - ``stretch.9``
+     - As ``stretch.1`` with a clock-generator latency and ``STRETCH_LEAD``
+       of 3
+   * - ``stretch.11`` to ``.14``
+     - The same figures at the sites1, sites16, bins2 and bins16 builds
+   * - ``stretch_duty.1`` to ``.4``
+     - Trackers enabled on even sites below 8 only, with no droop level. At
+       widths 64, 128, 16 and 200 each run of ``o_clk_stretch`` of a
+       reached domain lasts ``W / 256`` of the period within one cycle, once
+       per period, and no other domain is ever stretched. Runs at 12.5 MHz on
+       the default, sites1 and sites16 builds and at 15 MHz, whose period is
+       not a whole number of cycles, on the default build
+   * - ``stretch.31`` to ``.35`` (``make measure``)
+     - Lock times of lower tones, 3.125 MHz at R = 8 down to 195 kHz at
+       R = 64, reported with no figure
+
 Cover points
 ------------
 
