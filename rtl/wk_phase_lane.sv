@@ -580,7 +580,7 @@ module wk_phase_lane
 
   // At most one seed is owed to the run
   a_seed_single :
-  assert property (@(posedge i_clk) !i_rst_n || $onehot0(seed_pipe_r))
+  assert property (@(posedge i_clk) !i_rst_n || ((seed_pipe_r & (seed_pipe_r - 1'b1)) == '0))
   else $error("two seeds in flight");
 `endif
 
