@@ -52,8 +52,21 @@ class LdoPlant {
 
   LdoPlant();
 
-  // Core voltage at the end of the last cycle and its lowest value during it
+  // Rail coupling. Codes by which each domain's rail lies below its regulator's VID in the cycle
+  // about to be sampled, as a PDN model delivers the rail; 0 while no model is coupled, and then
+  // the plant behaves as it did before the coupling. couple_ldo_rail() in ldo_util.h sets them in
+  // each cycle through sense_rail().
+  std::vector<double> rail_drop = std::vector<double>(kNumDomains);
+  bool rail_coupled = false;
+
+  // Core voltage at the end of the last cycle, and its lowest value during it
   std::vector<double> out = std::vector<double>(kNumCores);
+  std::vector<double> core_low = std::vector<double>(kNumCores);
+  // The lowest value as the per-core rule judges it. The plant is run a second time on rails at
+  // the regulator's VID, as the domain rule takes the rail, from the same regulated outputs: what
+  // the LDO makes while it regulates counts as it is, and what the rail pulls down in bypass counts
+  // without the rail's droop below the VID, which is the droop response's concern. Equal to
+  // core_low while no rail drop is coupled.
   std::vector<double> low = std::vector<double>(kNumCores);
   // Consecutive bypass cycles, saturating
   std::vector<int> bypass_cycles = std::vector<int>(kNumCores);
@@ -70,7 +83,12 @@ class LdoPlant {
   void settle(const std::vector<int>& rails);
 
   void drive(PortSample& s) const;
-  // Advance one cycle: rails in force during it and after the edge that ends it
+  // Rail coupling, once the PDN has stepped for the cycle about to be sampled: take each domain's
+  // rail drop (codes below the regulator's VID `rails`) and drive the dropout detector of that
+  // same cycle. With fault_on_dropout, a regulating core whose rail is short of its setpoint plus
+  // the dropout raises its pin in the cycle it loses regulation.
+  void sense_rail(PortSample& s, const std::vector<int>& rails, const std::vector<double>& drop);
+  // Advance one cycle: rails in force during it and after the edge that ends it, less rail_drop
   void tick(const PortSample& s, const std::vector<int>& rail_before, const std::vector<int>& rail_after);
 
  private:
@@ -78,6 +96,8 @@ class LdoPlant {
   std::vector<int> pulse_left_ = std::vector<int>(kNumCores);
   std::vector<bool> dropout_fault_ = std::vector<bool>(kNumCores);
   std::vector<double> bypass_from_ = std::vector<double>(kNumCores);
+  // End of the last cycle as the per-core rule takes it (see low)
+  std::vector<double> ref_out_ = std::vector<double>(kNumCores);
 };
 
 }  // namespace wk
