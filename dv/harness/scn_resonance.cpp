@@ -2,6 +2,7 @@
 #include <cmath>
 #include <cstdio>
 
+#include "ldo_util.h"
 #include "loop_util.h"
 
 namespace {
@@ -94,6 +95,46 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
   ctx.info("PDN peak impedance %.3f mOhm at %.3f MHz, %.3f mOhm at DC", loop.pdn.peak_impedance() * 1e3,
            pdn.f_res / 1e6, loop.pdn.impedance(0.0) * 1e3);
 
+  // With --opt ldo=1, LDO control on with mixed trims, the LDO rails coupled to the PDN and a regulating lane
+  // short of its setpoint plus the dropout faulting; the per-core rule is then judged at every edge
+  const bool ldo = ctx.opt.get_int("ldo", 0) != 0;
+  auto rail_watch = std::make_shared<RailWatch>();
+  uint64_t ldo_judged_from = 0, ldo_cycle_from = 0, ldo_exempt_from = 0;
+  if (ldo) {
+    LdoSetup ldo_setup;
+    ldo_setup.headroom = static_cast<int>(ctx.opt.get_int("ldo_headroom", 8));
+    ldo_setup.switch_time = static_cast<int>(ctx.opt.get_int("ldo_switch", 12));
+    ldo_setup.droop_level = 1;
+    match_plant(ctx, ldo_setup);
+    ctx.plants.ldo.fault_on_dropout = true;
+    set_lanes(ctx, mixed_trims(ldo_setup.headroom));
+    program_ldo(ctx, ldo_setup);
+    couple_ldo_rail(ctx, loop.pdn);
+    rail_watch->attach(ctx);
+    ldo_judged_from = ctx.checks.ldo_checked + ctx.checks.ldo_exempt;
+    ldo_cycle_from = ctx.cycle();
+    ldo_exempt_from = ctx.checks.ldo_exempt;
+    ctx.info("LDO control on: headroom %d, switch %d, mixed trims, rails coupled to the PDN", ldo_setup.headroom,
+             ldo_setup.switch_time);
+  }
+  auto ldo_report = [&]() {
+    if (!ldo) return;
+    const RailWatch& w = *rail_watch;
+    const uint64_t judged = ctx.checks.ldo_checked + ctx.checks.ldo_exempt - ldo_judged_from;
+    const uint64_t edges = ctx.cycle() - ldo_cycle_from;
+    ctx.info("LDO rails: deepest drop %.3f codes under a regulating lane, least spare %.3f codes, %llu of %llu "
+             "regulating core cycles in dropout, %llu core cycles with a pin high",
+             w.deepest_regulating, w.least_spare, static_cast<unsigned long long>(w.short_cycles),
+             static_cast<unsigned long long>(w.regulating_cycles), static_cast<unsigned long long>(w.pin_cycles));
+    ctx.info("per-core rule judged %llu core cycles over %llu edges, %llu exempt", static_cast<unsigned long long>(judged),
+             static_cast<unsigned long long>(edges),
+             static_cast<unsigned long long>(ctx.checks.ldo_exempt - ldo_exempt_from));
+    ctx.check(judged == edges * kNumCores, "the per-core rule skipped %lld core cycles",
+              static_cast<long long>(edges * kNumCores) - static_cast<long long>(judged));
+    ctx.check(w.regulating_cycles > 0, "no lane regulated");
+    report_core_rule(ctx);
+  };
+
   // Spectrum path, where the build has it
   const bool have_spectrum = mapped(ctx, WK_PCU_SPEC_CTRL);
   if (have_spectrum) {
@@ -144,6 +185,7 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
   if (!have_detect || !have_damping) {
     ctx.check(false, "%s not mapped in this build, so the damping-on run cannot be made",
               have_detect ? "damping is" : have_damping ? "detection is" : "detection and damping are");
+    ldo_report();
     return;
   }
   damp.enable = 0xFF;
@@ -160,6 +202,7 @@ WK_SCENARIO(resonance, "vector loop at the PDN resonance, ripple with damping of
            reduction, cut);
   ctx.check(reduction >= 6.0, "damping lowered the ripple by %.2f dB, below 6 dB", reduction);
   ctx.check(cut <= 15.0, "damping cut delivered activity by %.1f%%, above 15%%", cut);
+  ldo_report();
 }
 
 WK_SCENARIO(resonance_plant, "PDN impedance at DC and at the resonance, and the core model's throttle and backlog", 1000) {
