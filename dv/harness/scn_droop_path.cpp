@@ -1044,6 +1044,23 @@ WK_SCENARIO(droop_random,
              setup.switch_time, setup.vid_min);
   }
 
+  // With --opt ldo_rail=1 the LDO rails droop: a package PDN of their own, driven by the cores' current, takes
+  // each rail below its regulator's VID, and a regulating lane short of its setpoint plus the dropout raises its
+  // fault pin in that cycle. The sensor codes stay the scenario's own.
+  const bool ldo_rail = ldo && ctx.opt.get_int("ldo_rail", 0) != 0;
+  std::shared_ptr<Pdn> rail_pdn;
+  auto rail_watch = std::make_shared<RailWatch>();
+  const uint64_t rail_dropout_from = ctx.plants.ldo.dropout_cycles;
+  if (ldo_rail) {
+    PdnSettings rail;
+    rail.r_ohms = ctx.opt.get_double("rail_r", 0.15e-3 * 32.0 / kNumCores);
+    rail_pdn = couple_ldo_rail_stock(ctx, rail);
+    ctx.plants.ldo.fault_on_dropout = true;
+    rail_watch->attach(ctx);
+    ctx.info("LDO rails coupled to a package PDN of %.2f MHz, Q %.1f, %.4f mOhm; fault on dropout",
+             rail.f_res / 1e6, rail.q, rail.r_ohms * 1e3);
+  }
+
   // Regulators and clock generators that hesitate, slew slowly and sometimes answer late
   auto random_plant = [&](Responder& r, bool voltage) {
     const int kind = pick(4);
@@ -1114,6 +1131,8 @@ WK_SCENARIO(droop_random,
   });
   const uint64_t vf_from = ctx.checks.vf_edges;
   const uint64_t cycle_from = ctx.cycle();
+  const uint64_t judged_from = ctx.checks.ldo_checked + ctx.checks.ldo_exempt;
+  const uint64_t exempt_from = ctx.checks.ldo_exempt;
 
   // Per-site traffic: a noisy supply at the home domain's voltage, with droops, gaps and stuck spells
   struct Lane {
@@ -1287,6 +1306,21 @@ WK_SCENARIO(droop_random,
              static_cast<unsigned long long>(ctx.model.ldo().events_loaded()));
     ctx.check(ctx.model.ldo().fault_edge_count() > 0, "no LDO fault edge");
     report_core_rule(ctx);
+  }
+  if (ldo_rail) {
+    const RailWatch& w = *rail_watch;
+    const uint64_t judged = ctx.checks.ldo_checked + ctx.checks.ldo_exempt - judged_from;
+    ctx.info("LDO rails: deepest drop %.3f codes under a regulating lane, least spare %.3f codes, %llu of %llu "
+             "regulating core cycles in dropout, %llu core cycles with a pin high, %llu dropout cycles in the plant",
+             w.deepest_regulating, w.least_spare, static_cast<unsigned long long>(w.short_cycles),
+             static_cast<unsigned long long>(w.regulating_cycles), static_cast<unsigned long long>(w.pin_cycles),
+             static_cast<unsigned long long>(ctx.plants.ldo.dropout_cycles - rail_dropout_from));
+    ctx.info("per-core rule judged %llu core cycles over %llu edges, %llu exempt",
+             static_cast<unsigned long long>(judged), static_cast<unsigned long long>(edges),
+             static_cast<unsigned long long>(ctx.checks.ldo_exempt - exempt_from));
+    ctx.check(judged == edges * kNumCores, "the per-core rule skipped %lld core cycles",
+              static_cast<long long>(edges * kNumCores) - static_cast<long long>(judged));
+    ctx.check(w.short_cycles > 0, "no regulating lane dropped out on its rail");
   }
   check_model(ctx, "droop_random");
 }
