@@ -41,50 +41,52 @@ module wk_phase
   localparam int HALF_W = PART_A_W + MUL_B_W;
   localparam int PRODUCT_W = PHASE_W + 16;
   localparam int SEED_SHIFT = 16;
+  localparam int KIND_STAGES = PHASE_MUL_LATENCY - 1;
 
   // Best bin and word per site
-  logic         [        NUM_SITES-1:0][   NUM_BINS-1:0] best_onehot;
-  logic         [        NUM_SITES-1:0][PHASE_BIN_W-1:0] best_bin;
-  freq_word_t   [        NUM_SITES-1:0]                  best_word;
-  freq_word_t   [        NUM_SITES-1:0][   NUM_BINS-1:0] word_r;
+  logic         [    NUM_SITES-1:0][   NUM_BINS-1:0] best_onehot;
+  logic         [    NUM_SITES-1:0][PHASE_BIN_W-1:0] best_bin;
+  freq_word_t   [    NUM_SITES-1:0]                  best_word;
+  freq_word_t   [    NUM_SITES-1:0][   NUM_BINS-1:0] word_r;
 
   // Lanes
-  logic         [        NUM_SITES-1:0]                  slot_hit;
-  logic         [        NUM_SITES-1:0]                  seed_pending;
-  freq_word_t   [        NUM_SITES-1:0]                  seed_word;
-  logic         [        NUM_SITES-1:0][    DECIM_W-1:0] seed_ratio;
-  logic         [        NUM_SITES-1:0]                  request;
-  logic         [        NUM_SITES-1:0]                  gained;
-  logic         [        NUM_SITES-1:0]                  lost;
+  logic         [    NUM_SITES-1:0]                  slot_hit;
+  logic         [    NUM_SITES-1:0]                  seed_pending;
+  freq_word_t   [    NUM_SITES-1:0]                  seed_word;
+  logic         [    NUM_SITES-1:0][    DECIM_W-1:0] seed_ratio;
+  logic         [    NUM_SITES-1:0]                  request;
+  logic         [    NUM_SITES-1:0]                  gained;
+  logic         [    NUM_SITES-1:0]                  lost;
 
   // Shared multiplier
-  logic         [           SLOT_W-1:0]                  slot_r;
-  logic                                                  issue_seed;
-  logic         [          MUL_A_W-1:0]                  operand_a;
-  logic         [          MUL_B_W-1:0]                  operand_b;
-  logic         [          MUL_B_W-1:0]                  recip;
-  logic         [          MUL_A_W-1:0]                  operand_a_r;
-  logic         [          MUL_B_W-1:0]                  operand_b_r;
-  logic         [PHASE_MUL_LATENCY-2:0]                  seed_stage_r;
-  logic         [                  3:0][     PART_W-1:0] part_r;
-  logic         [                  1:0][     HALF_W-1:0] half_r;
-  logic         [        PRODUCT_W-1:0]                  full_product;
-  phase_t                                                product_r;
+  logic         [       SLOT_W-1:0]                  slot_r;
+  logic                                              issue_seed;
+  logic         [      MUL_A_W-1:0]                  operand_a;
+  logic         [      MUL_B_W-1:0]                  operand_b;
+  logic         [      MUL_B_W-1:0]                  recip;
+  logic         [      MUL_A_W-1:0]                  operand_a_r;
+  logic         [      MUL_B_W-1:0]                  operand_b_r;
+  logic         [  KIND_STAGES-1:0]                  seed_stage_r;
+  logic         [              3:0][     PART_W-1:0] part_r;
+  logic         [              1:0][     HALF_W-1:0] half_r;
+  logic         [    PRODUCT_W-1:0]                  full_product;
+  phase_t                                            product_sel_r;
+  phase_t                                            product_r;
 
   // Requests and events
-  domain_mask_t                                          predict_nxt;
-  logic         [        NUM_SITES-1:0]                  gain_pending_r;
-  logic         [        NUM_SITES-1:0]                  lost_pending_r;
-  logic         [        NUM_SITES-1:0][PHASE_BIN_W-1:0] gain_bin_r;
-  logic         [        NUM_SITES-1:0][PHASE_BIN_W-1:0] lost_bin_r;
-  logic         [        NUM_SITES-1:0]                  any_pending;
-  logic         [        NUM_SITES-1:0]                  lowest;
-  logic         [        NUM_SITES-1:0]                  take_gain;
-  logic         [        NUM_SITES-1:0]                  take_lost;
-  logic         [    EVENT_INDEX_W-1:0]                  lowest_index;
-  logic                                                  offer_gain;
-  logic         [      PHASE_BIN_W-1:0]                  offer_bin;
-  logic                                                  taken;
+  domain_mask_t                                      predict_nxt;
+  logic         [    NUM_SITES-1:0]                  gain_pending_r;
+  logic         [    NUM_SITES-1:0]                  lost_pending_r;
+  logic         [    NUM_SITES-1:0][PHASE_BIN_W-1:0] gain_bin_r;
+  logic         [    NUM_SITES-1:0][PHASE_BIN_W-1:0] lost_bin_r;
+  logic         [    NUM_SITES-1:0]                  any_pending;
+  logic         [    NUM_SITES-1:0]                  lowest;
+  logic         [    NUM_SITES-1:0]                  take_gain;
+  logic         [    NUM_SITES-1:0]                  take_lost;
+  logic         [EVENT_INDEX_W-1:0]                  lowest_index;
+  logic                                              offer_gain;
+  logic         [  PHASE_BIN_W-1:0]                  offer_bin;
+  logic                                              taken;
 
   // Keep the word of each bin's last result
   always_ff @(posedge i_clk) begin
@@ -193,29 +195,32 @@ module wk_phase
   assign operand_a = issue_seed ? MUL_A_W'(seed_word[slot_r]) : o_status[slot_r].freq;
   assign operand_b = issue_seed ? recip : MUL_B_W'(PHASE_DELAY) + MUL_B_W'(i_cfg.lead);
 
-  // Multiply over the stages up to the product register, which the lanes take at the next edge
+  // Multiply over three stages, then hold the product in its own register for the lanes, which take
+  // it at the fifth edge after the issue
   assign full_product = PRODUCT_W'(half_r[0]) + (PRODUCT_W'(half_r[1]) << PART_A_W);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      operand_a_r  <= '0;
-      operand_b_r  <= '0;
-      seed_stage_r <= '0;
-      part_r       <= '0;
-      half_r       <= '0;
-      product_r    <= '0;
+      operand_a_r   <= '0;
+      operand_b_r   <= '0;
+      seed_stage_r  <= '0;
+      part_r        <= '0;
+      half_r        <= '0;
+      product_sel_r <= '0;
+      product_r     <= '0;
     end else begin
       operand_a_r <= operand_a;
       operand_b_r <= operand_b;
-      seed_stage_r <= {seed_stage_r[PHASE_MUL_LATENCY-3:0], issue_seed};
+      seed_stage_r <= {seed_stage_r[KIND_STAGES-2:0], issue_seed};
       part_r[0] <= operand_a_r[PART_A_W-1:0] * operand_b_r[PART_B_W-1:0];
       part_r[1] <= operand_a_r[MUL_A_W-1:PART_A_W] * operand_b_r[PART_B_W-1:0];
       part_r[2] <= PART_W'(operand_a_r[PART_A_W-1:0] * operand_b_r[MUL_B_W-1:PART_B_W]);
       part_r[3] <= PART_W'(operand_a_r[MUL_A_W-1:PART_A_W] * operand_b_r[MUL_B_W-1:PART_B_W]);
       half_r[0] <= HALF_W'(part_r[0]) + (HALF_W'(part_r[2]) << PART_B_W);
       half_r[1] <= HALF_W'(part_r[1]) + (HALF_W'(part_r[3]) << PART_B_W);
-      product_r <= seed_stage_r[PHASE_MUL_LATENCY-2] ? full_product[SEED_SHIFT+:PHASE_W] :
+      product_sel_r <= seed_stage_r[KIND_STAGES-1] ? full_product[SEED_SHIFT+:PHASE_W] :
           full_product[PHASE_W-1:0];
+      product_r <= product_sel_r;
     end
   end
 

@@ -39,7 +39,7 @@ module wk_phase_lane
   localparam int SUM_W = PHASE_W + 4;
   localparam int DC_LEVEL_W = PHASE_DC_W - 8;
   localparam int FLAGS_W = 1 << PHASE_BIN_W;
-  localparam int MUL_STAGES = PHASE_MUL_LATENCY;
+  localparam int TAKE_EDGES = PHASE_MUL_LATENCY + 1;
   localparam logic [PHASE_COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [PHASE_SHIFT_W-1:0] SHIFT_MAX = '1;
   localparam logic signed [DC_LEVEL_W-1:0] LEVEL_HIGH = DC_LEVEL_W'((1 << (PHASE_SAMPLE_W - 1)) - 1);
@@ -105,8 +105,8 @@ module wk_phase_lane
   logic                               seed_issue;
   logic                               seed_sent_r;
   logic                               seed_sent_nxt;
-  logic         [     MUL_STAGES-1:0] seed_pipe_r;
-  logic         [     MUL_STAGES-1:0] lead_pipe_r;
+  logic         [     TAKE_EDGES-1:0] seed_pipe_r;
+  logic         [     TAKE_EDGES-1:0] lead_pipe_r;
   logic         [    PHASE_BIN_W-1:0] bin_r;
   freq_word_t                         word_r;
   logic         [        DECIM_W-1:0] ratio_r;
@@ -294,7 +294,7 @@ module wk_phase_lane
   assign seed_sent_nxt = load ? 1'b0 : (seed_sent_r || seed_issue);
 
   // Take a seed still owed to this run, at the edge that writes its product
-  assign seed_take = seed_pipe_r[MUL_STAGES-1] && run_on;
+  assign seed_take = seed_pipe_r[TAKE_EDGES-1] && run_on;
   assign seed_high = {1'b0, i_product} + {{(PHASE_W - PHASE_RANGE_W + 1) {1'b0}}, i_loop.range};
 
   always_ff @(posedge i_clk) begin
@@ -316,8 +316,8 @@ module wk_phase_lane
     end else begin
       state_r     <= state_nxt;
       seed_sent_r <= seed_sent_nxt;
-      seed_pipe_r <= {seed_pipe_r[MUL_STAGES-2:0], seed_issue} & {MUL_STAGES{run_on}};
-      lead_pipe_r <= {lead_pipe_r[MUL_STAGES-2:0], i_slot && !seed_issue};
+      seed_pipe_r <= {seed_pipe_r[TAKE_EDGES-2:0], seed_issue} & {TAKE_EDGES{run_on}};
+      lead_pipe_r <= {lead_pipe_r[TAKE_EDGES-2:0], i_slot && !seed_issue};
       lock_r      <= lock_nxt;
       count_r     <= count_nxt;
       request_r   <= request_nxt;
@@ -331,7 +331,7 @@ module wk_phase_lane
         low_r  <= (i_product > PHASE_W'(i_loop.range)) ? i_product - PHASE_W'(i_loop.range) : '0;
         high_r <= seed_high[PHASE_W] ? '1 : seed_high[PHASE_W-1:0];
       end
-      if (lead_pipe_r[MUL_STAGES-1]) begin
+      if (lead_pipe_r[TAKE_EDGES-1]) begin
         lead_r <= i_product;
       end
     end
