@@ -1950,7 +1950,7 @@ reset. In a cycle ``t`` with ``k = s``, tracker ``s`` has the multiplier:
   ``K = clz(F0)``, ``lo = max(F0 - RANGE, 0)``,
   ``hi = min(F0 + RANGE, 2**32 - 1)`` and ``st = TRACK``.
 - Otherwise it issues its lead, and at edge ``t + 5`` ``LD`` becomes
-  ``((6 + L) * F) mod 2**32``, with ``L`` and ``F`` as they were in cycle
+  ``((7 + L) * F) mod 2**32``, with ``L`` and ``F`` as they were in cycle
   ``t``.
 
 ``LD`` is not cleared by a stop or a restart. A tracker takes its seed at
@@ -1974,17 +1974,19 @@ At every edge at which ``st`` is ``TRACK`` before and after the edge, with
 - ``θ = (θ + D) mod 2**32``.
 
 Every right side uses the values before the edge, so each line is one
-pipeline stage. ``|e|`` is below 2**15 (an error below 2 in units of
-2**14), because ``|q2| <= m1 < 2**(k2 + 1)``. With ``x = A cos φ`` the
+pipeline stage. ``e`` lies from -2**15 to 2**15 - 1 (an error of magnitude
+at most 2 in units of 2**14), because ``|q2| <= m1 < 2**(k2 + 1)``. With ``x = A cos φ`` the
 filters settle at ``Iv ≈ 255.5 A cos(θ - φ)`` and
 ``Qv ≈ 255.5 A sin(θ - φ)``. The error ``-Q`` normalized by the leading one
 of ``max(|I|, |Q|)`` keeps the loop gain within a factor of two near lock
 and bounded at any phase, and the shifts follow the base ``K`` of the seed,
 so the loop bandwidth scales with the tone.
 
-``θ`` in cycle ``t`` belongs to the sensor code sampled at edge ``t - 3``,
+``θ`` in cycle ``t`` belongs to the sensor code presented in cycle ``t - 4``
+(and sampled at the edge that ends it),
 and a request formed from it is at ``o_clk_stretch`` in cycle ``t + 3``.
-The two delays sum to ``D_in + D_out = 6``, which is the 6 in ``LD``.
+The two delays sum to ``D_in + D_out = 7`` cycles, which is the 7 in
+``LD``.
 
 Requests
 ~~~~~~~~

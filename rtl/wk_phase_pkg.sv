@@ -22,8 +22,8 @@ package wk_phase_pkg;
   localparam int PHASE_QUARTER_W = 9;
   localparam int PHASE_RECIP_W = 23;
 
-  // Sensor-to-phase plus request-to-port delay, in cycles
-  localparam int PHASE_DELAY = 6;
+  // Cycles from the code that a phase belongs to until a request formed from it is at the port
+  localparam int PHASE_DELAY = 7;
 
   // Cycles from a multiplier issue to the edge that writes its product register; the
   // tracker takes the product at the edge after that
