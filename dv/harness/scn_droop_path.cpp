@@ -5,6 +5,8 @@
 #include <memory>
 
 #include "ldo_util.h"
+#include "log_util.h"
+#include "phase_util.h"
 
 namespace {
 
@@ -92,6 +94,19 @@ struct Sensors {
   int64_t ldo_worst = 0;
   uint64_t ldo_apart = 0;
 
+  // With --opt phase=1: a tone on every quiet site, the stretch latency of level-2 crossings, and the
+  // stretched cycles with every throttle at 0, which only the predicted request can give
+  double tone_codes = 0.0;
+  double tone_hz = 0.0;
+  int quiet = -1;
+  uint64_t samples = 0;
+  bool watch_stretch = false;
+  std::vector<Crossing> stretch_open;
+  std::map<int64_t, uint64_t> stretch_histogram;
+  int64_t stretch_worst = 0;
+  uint64_t stretch_late = 0;
+  uint64_t predicted_cycles = 0;
+
   Sensors() : code(kNumSites, 320), valid(kNumSites, true) {}
 
   // A crossing on domains without cores has no throttle to time, so it is not armed
@@ -112,10 +127,16 @@ struct Sensors {
     for (int site = 0; site < kNumSites; ++site) {
       s.sense_code[site] = code[site];
       s.sense_valid[site] = valid[site];
+      if (tone_codes > 0.0 && code[site] == quiet) {
+        const double wave = tone_codes * std::sin(2.0 * M_PI * tone_hz * static_cast<double>(samples) / kClockHz);
+        s.sense_code[site] = static_cast<uint16_t>(std::clamp<long>(std::lround(quiet + wave), 0, 1023));
+      }
     }
+    ++samples;
     for (Crossing& c : armed) {
       c.sampled = static_cast<int64_t>(s.cycle);
       open.push_back(c);
+      if (watch_stretch && c.level == 2) stretch_open.push_back(c);
       if (!watch_ldo || c.level < droop_level) continue;
       for (int core = 0; core < kNumCores; ++core) {
         if (!((c.domains >> domain_of_core(core)) & 1) || !s.ldo_regulate[core]) continue;
@@ -128,6 +149,25 @@ struct Sensors {
   }
 
   void after(const PortSample& s) {
+    if (watch_stretch) {
+      for (size_t i = 0; i < stretch_open.size();) {
+        const int64_t latency = static_cast<int64_t>(s.cycle) - stretch_open[i].sampled;
+        bool stretched = true;
+        for (int d = 0; d < kNumDomains; ++d)
+          if (((stretch_open[i].domains >> d) & 1) && !s.clk_stretch[d]) stretched = false;
+        if (latency > 0 && (stretched || latency > 3 * kBoundCycles)) {
+          if (!stretched) ++stretch_late;
+          stretch_histogram[stretched ? latency : -1] += 1;
+          stretch_worst = std::max(stretch_worst, latency);
+          stretch_open.erase(stretch_open.begin() + static_cast<long>(i));
+        } else {
+          ++i;
+        }
+      }
+      bool quiet_throttle = open.empty() && armed.empty();
+      for (int core = 0; core < kNumCores && quiet_throttle; ++core) quiet_throttle = s.core_throttle[core] == 0;
+      for (int d = 0; d < kNumDomains && quiet_throttle; ++d) predicted_cycles += s.clk_stretch[d] ? 1 : 0;
+    }
     for (size_t i = 0; i < open.size();) {
       const int64_t latency = static_cast<int64_t>(s.cycle) - open[i].sampled;
       if (latency > 0 && (reached(s, open[i]) || latency > 3 * kBoundCycles)) {
@@ -184,6 +224,28 @@ void report_latency(Context& ctx, const Sensors& sensors) {
   ctx.check(sensors.late == 0 && sensors.worst <= kBoundCycles,
             "throttle latency %lld edges exceeds the bound of %d (%llu crossings not reached)",
             static_cast<long long>(sensors.worst), kBoundCycles, static_cast<unsigned long long>(sensors.late));
+}
+
+void report_stretch_latency(Context& ctx, const Sensors& sensors) {
+  uint64_t total = 0;
+  for (const auto& entry : sensors.stretch_histogram) total += entry.second;
+  ctx.info("stretch latency over %llu level-2 crossings, in edges counting the sampling edge:",
+           static_cast<unsigned long long>(total));
+  for (const auto& entry : sensors.stretch_histogram) {
+    if (entry.first < 0) {
+      ctx.info("  not stretched within %d edges: %llu", 3 * kBoundCycles, static_cast<unsigned long long>(entry.second));
+    } else {
+      ctx.info("  %lld edges: %llu", static_cast<long long>(entry.first), static_cast<unsigned long long>(entry.second));
+    }
+  }
+  ctx.info("stretched domain cycles with every throttle at 0: %llu",
+           static_cast<unsigned long long>(sensors.predicted_cycles));
+  ctx.check(total > 0, "no level-2 crossing was measured");
+  ctx.check(sensors.stretch_late == 0 && sensors.stretch_worst <= kBoundCycles,
+            "stretch latency %lld edges exceeds the bound of %d (%llu crossings not stretched)",
+            static_cast<long long>(sensors.stretch_worst), kBoundCycles,
+            static_cast<unsigned long long>(sensors.stretch_late));
+  ctx.check(sensors.predicted_cycles > 0, "no predicted stretch while the throttle was at 0");
 }
 
 void report_bypass_latency(Context& ctx, const Sensors& sensors) {
@@ -579,7 +641,8 @@ WK_SCENARIO(droop_conflict, "sites with overlapping masks resolve to the highest
 
 WK_SCENARIO(droop_bound,
             "throttle latency of every crossing from a quiet supply, with a histogram; with --opt ldo=1 also the "
-            "droop bypass latency of every regulating core",
+            "droop bypass latency of every regulating core; with --opt phase=1 a tone on every quiet site, every "
+            "tracker locked first, and the stretch latency of every level-2 crossing",
             2000000) {
   common_setup(ctx);
   program_times(ctx, 0, 0);
@@ -607,7 +670,10 @@ WK_SCENARIO(droop_bound,
     sensors->watch_ldo = true;
     sensors->droop_level = setup.droop_level;
   }
-  const int quiet = quiet_code();
+  // With --opt phase=1 the quiet code sits a tone's amplitude higher, so the tone's troughs stay quiet
+  const bool phase = ctx.opt.get_int("phase", 0) != 0;
+  const double tone_codes = ctx.opt.get_double("tone", 12.0);
+  const int quiet = quiet_code() + (phase ? static_cast<int>(std::ceil(tone_codes)) + 1 : 0);
   const int64_t reference = 16 * kBootVid;
   std::vector<SiteSetup> setup(kNumSites);
   for (int site = 0; site < kNumSites; ++site) {
@@ -622,6 +688,24 @@ WK_SCENARIO(droop_bound,
     program_site(ctx, site, setup[site]);
   }
   ctx.step(10);
+
+  // Flag the tone at every site and lock every tracker before the crossings
+  if (phase) {
+    sensors->tone_codes = tone_codes;
+    sensors->tone_hz = kToneHz;
+    sensors->quiet = quiet;
+    sensors->watch_stretch = true;
+    program_short_blocks(ctx);
+    PhaseSetup phase_setup;
+    phase_setup.lead = static_cast<uint32_t>(ctx.opt.get_int("lead", 0));
+    phase_setup.width = static_cast<uint32_t>(ctx.opt.get_int("width", WK_PCU_STRETCH_WIDTH_RESET));
+    enable_phase(ctx, phase_setup);
+    std::vector<int64_t> locked_at;
+    const bool locked = wait_phase_lock(ctx, phase_setup.sites, 60000, locked_at);
+    ctx.info("phase prediction on: %.1f codes at %.2f MHz on every quiet site, lead %u, width %u, %s", tone_codes,
+             kToneHz / 1e6, phase_setup.lead, phase_setup.width, locked ? "every tracker locked" : "not all locked");
+    ctx.check(locked, "not every tracker locked before the crossings");
+  }
 
   const int crossings = static_cast<int>(ctx.opt.get_int("crossings", 3000));
   for (int n = 0; n < crossings; ++n) {
@@ -666,6 +750,16 @@ WK_SCENARIO(droop_bound,
   if (ldo) {
     report_bypass_latency(ctx, *sensors);
     report_core_rule(ctx);
+  }
+  if (phase) {
+    report_stretch_latency(ctx, *sensors);
+    int locked = 0, running = 0;
+    for (int site = 0; site < kNumSites; ++site) {
+      const PhaseStatus status = decode_phase_state(ctx.read(WK_PCU_PHASE_STATE(site)));
+      locked += status.locked ? 1 : 0;
+      running += status.running ? 1 : 0;
+    }
+    ctx.info("trackers after the crossings: %d of %d locked, %d running", locked, kNumSites, running);
   }
   check_model(ctx, "droop_bound");
 }
