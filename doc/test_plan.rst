@@ -253,6 +253,46 @@ carries no package droop, and no scenario turns on its fault on dropout. A
 dropout during a first droop, which ``LDO_HEADROOM`` is there to prevent, is
 therefore not exercised, and the second case of L-3 rests on the setting alone.
 
+Phase registers, reset and lock events
+--------------------------------------
+
+These scenarios drive the phase trackers with a tone on the sensor codes of
+each site (bin 0 at 25 MHz on even sites, the middle bin on odd ones, short
+blocks of 64 at ``R = 4``) and check the registers, reset and the lock
+events against the specification's "Phase-aligned clock stretching"
+section, beside the reference model.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - What it exercises
+   * - ``phase_regs_access``
+     - Reset values, unmapped holes and site words, read-only writes,
+       strobes, unused bits, and the loop settings locked by ``ENABLE``, at
+       1, 8 and 16 sites and 2 and 16 bins
+   * - ``phase_regs_stretch``
+     - Lead and width changed under a locked tracker: window centre, run
+       length and duty, and no stretch on other domains, at 1, 8 and 16 sites
+   * - ``phase_reset``
+     - Reset while locked and with lost events waiting, with APB transfers
+       set up in cycle 0, at 1, 8 and 16 sites
+   * - ``phase_events``
+     - Lock gained and lost at one edge by a disable and by sensor faults
+       under a busy arbiter, at 1, 8 and 16 sites and 2 and 16 bins
+   * - ``droop_bound`` with ``--opt phase=1``
+     - The five-edge bound of the throttle and the reactive stretch with the
+       trackers locked, at 1, 8 and 16 sites and with a lead and a wider
+       window
+   * - ``phase_random``
+     - Random settings, enables, tones, stuck sensors and level steps over
+       150,000 cycles against the model, at 8 and 16 sites and 16 bins
+
+The random scenario sticks sensors but never drops the valid bit, so it
+does not exercise the missing condition. In ``droop_bound`` with ``--opt phase=1`` the tone stops
+while a site crosses, so the trackers are disturbed at every crossing and
+some lose lock during the run, which the run reports.
+
 Unit testbenches
 ----------------
 
