@@ -1827,7 +1827,7 @@ changes nothing, so the loop settings never change under a running tracker.
      - 2,048
      - cycles after a preload before a tracker may start
    * - ``LOCKN``, ``UNLOCKN``
-     - 256, 512
+     - 1,024, 512
      - consecutive cycles to gain and to lose lock
    * - ``W``
      - 64
@@ -3172,7 +3172,7 @@ Phase region, 0xC000
    * - 0x020
      - ``PHASE_LOCK``
      - RW, locked
-     - [15:0] ``LOCKN``, 256; [31:16] ``UNLOCKN``, 512
+     - [15:0] ``LOCKN``, 1,024; [31:16] ``UNLOCKN``, 512
    * - 0x100 + 16 s
      - ``PHASE_STATE``
      - RO

@@ -54,7 +54,7 @@ package wk_phase_pkg;
   localparam logic [PHASE_RANGE_W-1:0] PHASE_RANGE_RESET = 28'd4194304;
   localparam logic [PHASE_AMP_W-1:0] PHASE_AMP_RESET = 16'd1024;
   localparam logic [PHASE_COUNT_W-1:0] PHASE_SETTLE_RESET = 16'd2048;
-  localparam logic [PHASE_COUNT_W-1:0] PHASE_LOCKN_RESET = 16'd256;
+  localparam logic [PHASE_COUNT_W-1:0] PHASE_LOCKN_RESET = 16'd1024;
   localparam logic [PHASE_COUNT_W-1:0] PHASE_UNLOCKN_RESET = 16'd512;
   localparam logic [PHASE_WIDTH_W-1:0] PHASE_WIDTH_RESET = 8'd64;
 
