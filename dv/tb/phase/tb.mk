@@ -1,17 +1,27 @@
-# Phase tracker testbench at one site of 8 bins, built without VPI
+# Phase tracker testbench of 8 bins, as tb_phase at one site or tb_phase_<sites>, built
+# without VPI
 
 TB_SOURCES_phase = $(wildcard dv/tb/phase/*.cpp)
-TB_BINS += $(BUILD)/tb_phase/tb_phase
+PHASE_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) $(wildcard dv/tb/phase/* dv/tb/common/*)
+TB_BINS += $(BUILD)/tb_phase/tb_phase $(BUILD)/tb_phase_2/tb_phase
 
-$(BUILD)/tb_phase/tb_phase: $(RTL_SOURCES) $(MODEL_DEPS) $(wildcard dv/tb/phase/* dv/tb/common/*)
+# Build one testbench: sites, folder
+define phase_tb_build
 	@mkdir -p $(@D)
 	@rm -f $@
-	@echo "build: tb_phase"
+	@echo "build: $2"
 	@start=$$(date +%s); \
-	{ $(TB_VERILATE) $(filter-out --vpi,$(TB_FLAGS)) --top-module wk_phase -GNUM_SITES=1 -GNUM_BINS=8 $(WAIVERS) \
+	{ $(TB_VERILATE) $(filter-out --vpi,$(TB_FLAGS)) --top-module wk_phase -GNUM_SITES=$1 -GNUM_BINS=8 $(WAIVERS) \
 	    -F rtl/wk_pcu.f $(call cov_verilate,wk_phase) \
-	    -CFLAGS "$(CXX_FLAGS) -DWK_ROOT=\\\"$(ROOT)\\\"" \
+	    -CFLAGS "$(CXX_FLAGS) -DWK_NUM_SITES=$1 -DWK_ROOT=\\\"$(ROOT)\\\"" \
 	    -Mdir $(@D) -o tb_phase $(addprefix $(ROOT)/,$(TB_SOURCES_phase)) $(COV_SOURCES) && \
 	  $(MAKE) --no-print-directory -C $(@D) -f Vwk_phase.mk; } \
-	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: tb_phase FAILED (log in $(@D)/build.log)"; exit 1; }; \
-	echo "build: tb_phase done in $$(( $$(date +%s) - start )) s"
+	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $2 FAILED (log in $(@D)/build.log)"; exit 1; }; \
+	echo "build: $2 done in $$(( $$(date +%s) - start )) s"
+endef
+
+$(BUILD)/tb_phase/tb_phase: $(PHASE_TB_DEPS)
+	$(call phase_tb_build,1,tb_phase)
+
+$(BUILD)/tb_phase_%/tb_phase: $(PHASE_TB_DEPS)
+	$(call phase_tb_build,$*,tb_phase_$*)
