@@ -1910,9 +1910,12 @@ At every edge the tracker first forms the next lock bit ``lk'``: 0 when
 ``act`` is 0 or ``st`` is not ``TRACK``; otherwise, with ``lk`` 0, 1 when
 lock is good and ``c + 1 >= LOCKN``; with ``lk`` 1, 0 when lock is bad and
 ``c + 1 >= UNLOCKN``; otherwise ``lk``. The count ``c`` becomes 0 when
-``lk'`` differs from ``lk`` or ``st`` is not ``TRACK``, and otherwise
-``c + 1`` (saturating at 65,535) when lock is good with ``lk`` 0 or bad with
-``lk`` 1, and 0 when it is neither.
+``lk'`` differs from ``lk`` or ``st`` is not ``TRACK``. Otherwise, with
+``lk`` 0 it becomes ``c + 1`` when lock is good and 0 when it is not, and
+with ``lk`` 1 it becomes ``c + 1`` when lock is bad and ``c - 1`` when it is
+not, stopping at 0. It saturates at 65,535. A locked tracker therefore loses
+lock once its bad cycles outnumber the others by ``UNLOCKN``, also when a
+tone that has moved away beats through the good region once a beat period.
 
 The state then changes as follows. A start, or a restart, loads
 ``j`` with the best bin, ``sw`` with its word and ``sr`` with ``R``, and sets

@@ -239,7 +239,9 @@ module wk_phase_lane
   assign lock_reach = ({1'b0, count_r} + 1'b1) >= {1'b0, i_loop.lock_count};
   assign unlock_reach = ({1'b0, count_r} + 1'b1) >= {1'b0, i_loop.unlock_count};
 
-  // Form the next lock bit and its count
+  // Form the next lock bit and its count. In lock the count leaks down on every cycle that is
+  // not bad instead of restarting, because a tone that has moved away beats through the good
+  // cone once a beat period and would otherwise never complete a run of bad cycles.
   always_comb begin
     lock_nxt = lock_r;
     if (!active || (state_r != TRACK_RUN)) begin
@@ -256,6 +258,8 @@ module wk_phase_lane
       count_nxt = '0;
     end else if ((lock_good && !lock_r) || (lock_bad && lock_r)) begin
       count_nxt = (count_r == COUNT_MAX) ? COUNT_MAX : count_r + 1'b1;
+    end else if (lock_r && (count_r != '0)) begin
+      count_nxt = count_r - 1'b1;
     end else begin
       count_nxt = '0;
     end
