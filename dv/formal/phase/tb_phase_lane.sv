@@ -10,6 +10,7 @@ module tb_phase_lane;
   localparam real CLOCK_HZ = 400.0e6;
   localparam real TURN = 4294967296.0;
   localparam real PI = 3.14159265358979;
+  localparam int TAKE_EDGES = PHASE_MUL_LATENCY + 1;
 
   logic                                clk = 1'b0;
   logic                                rst_n;
@@ -26,7 +27,7 @@ module tb_phase_lane;
   logic            [      DECIM_W-1:0] ratio;
   logic                                slot;
   phase_t                              product;
-  phase_t          [PHASE_MUL_LATENCY-1:0] product_pipe;
+  phase_t          [TAKE_EDGES-1:0] product_pipe;
   int                                  slot_every;
   int                                  slot_count;
 
@@ -115,7 +116,8 @@ module tb_phase_lane;
     ratio <= DECIM_W'(($urandom_range(3) == 0) ? 2 * $urandom_range(2, 32) : 4);
   endtask
 
-  // Form each product from the operands of its issue cycle, four edges later
+  // Form each product from the operands of its issue cycle, and present it in the fifth cycle
+  // after, whose closing edge takes it
   always_ff @(posedge clk) begin
     phase_t issued;
     if (!rst_n) begin
@@ -125,10 +127,10 @@ module tb_phase_lane;
     end else begin
       issued = phase_t'(longint'(PHASE_DELAY + int'(lead)) * longint'(u_fv.status.freq));
     end
-    product_pipe <= {product_pipe[PHASE_MUL_LATENCY-2:0], issued};
+    product_pipe <= {product_pipe[TAKE_EDGES-2:0], issued};
   end
 
-  assign product = product_pipe[PHASE_MUL_LATENCY-1];
+  assign product = product_pipe[TAKE_EDGES-1];
 
   // Give the lane its slot every slot_every cycles
   always_ff @(posedge clk) begin
