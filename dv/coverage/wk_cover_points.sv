@@ -274,6 +274,90 @@ module wk_cover_ldo #(
 
 endmodule
 
+// Phase lane stops, lock changes and request windows
+module wk_cover_phase_lane (
+    input logic        i_clk,
+    input logic        i_rst_n,
+    input logic        enable,
+    input logic        site_enable,
+    input logic        site_fault,
+    input logic        running,
+    input logic        stopping,
+    input logic        locked,
+    input logic        tracking_on,
+    input logic        bin_flagged,
+    input logic        gained,
+    input logic        lost,
+    input logic        request_next,
+    input logic [31:0] theta,
+    input logic [31:0] lead
+);
+
+  logic disabled;
+  logic lead_wraps;
+  logic lost_before_r;
+
+  assign disabled   = !enable || !site_enable;
+  assign lead_wraps = ({1'b0, theta} + {1'b0, lead}) > 33'hffff_ffff;
+
+  // Remember a loss of lock until reset
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lost_before_r <= 1'b0;
+    end else if (lost) begin
+      lost_before_r <= 1'b1;
+    end
+  end
+
+  stop_flag_lost :
+  cover property (@(posedge i_clk) i_rst_n && running && stopping && !disabled && !site_fault && !locked);
+  stop_sensor_fault :
+  cover property (@(posedge i_clk) i_rst_n && running && stopping && !disabled && site_fault);
+  stop_disable :
+  cover property (@(posedge i_clk) i_rst_n && running && stopping && disabled);
+  lock_lost :
+  cover property (@(posedge i_clk) i_rst_n && lost);
+  lock_regained :
+  cover property (@(posedge i_clk) i_rst_n && gained && lost_before_r);
+  locked_through_flag_drop :
+  cover property (@(posedge i_clk) i_rst_n && locked && !bin_flagged && tracking_on);
+  window_lead_unwrapped :
+  cover property (@(posedge i_clk) i_rst_n && request_next && !lead_wraps);
+  window_lead_wraps :
+  cover property (@(posedge i_clk) i_rst_n && request_next && lead_wraps);
+
+endmodule
+
+// Phase requests of two sites on one domain
+module wk_cover_phase #(
+    parameter int NUM_SITES = 8
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input logic [NUM_SITES-1:0]      request,
+    input logic [NUM_SITES-1:0][7:0] site_mask
+);
+
+  logic met;
+
+  // Find a domain that two requesting sites share
+  always_comb begin
+    met = 1'b0;
+    for (int d = 0; d < 8; d++) begin
+      int count;
+      count = 0;
+      for (int s = 0; s < NUM_SITES; s++) begin
+        if (request[s] && site_mask[s][d]) count++;
+      end
+      if (count >= 2) met = 1'b1;
+    end
+  end
+
+  requests_meet_on_domain :
+  cover property (@(posedge i_clk) i_rst_n && met);
+
+endmodule
+
 // Allocation passes
 module wk_cover_alloc (
     input logic i_clk,
@@ -446,6 +530,33 @@ bind wk_ldo wk_cover_ldo #(
     .i_rst_n     (i_rst_n),
     .fault_edge  (fault_edge),
     .pending_next(pending_nxt)
+);
+
+bind wk_phase_lane wk_cover_phase_lane u_cover (
+    .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
+    .enable      (i_enable),
+    .site_enable (i_site_enable),
+    .site_fault  (i_site_fault),
+    .running     (state_r != TRACK_IDLE),
+    .stopping    (state_nxt == TRACK_IDLE),
+    .locked      (lock_r),
+    .tracking_on (state_nxt == TRACK_RUN),
+    .bin_flagged (bin_flagged),
+    .gained      (o_gained),
+    .lost        (o_lost),
+    .request_next(request_nxt),
+    .theta       (theta_r),
+    .lead        (lead_r)
+);
+
+bind wk_phase wk_cover_phase #(
+    .NUM_SITES(NUM_SITES)
+) u_cover (
+    .i_clk    (i_clk),
+    .i_rst_n  (i_rst_n),
+    .request  (request),
+    .site_mask(i_site_mask)
 );
 
 bind wk_alloc wk_cover_alloc u_cover (
