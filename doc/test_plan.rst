@@ -307,6 +307,48 @@ back-pressure, delays, errors, missing answers, late answers and stray
 responses, and checks each command, each fault, the status, the stray count
 and the nominal VID against a checker written from the specification.
 
+``dv/tb/phase`` drives ``wk_phase`` at one site (``tb_phase``) and at two
+sites (``tb_phase_2``) with a known sinusoid on the spectrum input. The loop
+settings are the reset values of the phase package, and the flagged bin with
+the higher average carries a seed word a fraction of a bin off the tone. A
+code is presented three cycles before it reaches the spectrum input, and a
+request in cycle ``v`` stretches cycle ``v + 1 + L``, so the testbench
+expects each window to be centred on the cycle of a supply minimum, worked
+out from the sinusoid alone. The tests are in
+``dv/tests/test_list.d/phase_unit.txt`` (P-1).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What it checks
+   * - ``tone``
+     - Lock within 16,384 cycles of the flag and never lost, Iv positive in
+       every locked cycle and within 10% of 255.5 A once settled, and every
+       run of the predicted request after lock W/256 of a period long within
+       one cycle, with its centre within max(1 cycle, 1/16 period) of the
+       minimum in 95% of periods. It runs at 6.25, 12.5, 25 and 37.5 MHz,
+       with leads from 0 to 20, widths of 0 to 128, seeds up to 0.4 of a bin
+       off and noise 20 dB below the tone. At two sites each site has a
+       domain of its own, and a shared domain must carry the OR of both.
+   * - ``events``
+     - Lock kept through a flag drop, lost when the tone stops, a stop on
+       a flag loss while unlocked, on a sensor fault and on a disable, each
+       reported as a lock loss with no request two edges later, and a new
+       lock after each
+   * - ``seeds``
+     - ``F`` in the first cycle of ``TRACK`` equal to
+       ``(word * RECIP(R)) >> 16`` at every ratio from 4 to 64, for a
+       random, the largest and a small word
+
+The window centres lay 0.08 cycles ahead of the minimum at 37.5 MHz and 0.7
+cycles ahead at 6.25 MHz (``make test``, ``tb_phase.1`` and
+``tb_phase.2``). A sweep of 240 seeds of the noisy 6.25 MHz tone with a lead
+of ``6 + L`` found one seed that gained lock while Iv was 0.68 of its settled
+value and lost it 772 cycles later. A sweep of 520 seeds with the lead of
+``7 + L`` showed no such loss, and no listed seed shows it, but the default
+loop settings do not rule it out.
+
 Spectrum path
 -------------
 
@@ -595,8 +637,11 @@ from level 2, a release from every level, each fault cause, each decision rule
 of the sequencers, a retarget while each kind of command is in flight, a
 sequencer waiting on the held VID, a scaled pass, a pass with every core
 boosting, each ``PSLVERR`` case, every cause of an LDO bypass and a return to
-regulation after each, a lane regulating at a setpoint clipped at 0, and an
-LDO fault edge that leaves two or more cores pending.
+regulation after each, a lane regulating at a setpoint clipped at 0, an
+LDO fault edge that leaves two or more cores pending, a phase tracker
+stopping for each cause, lock lost and regained, a locked tracker running
+on through a flag drop, a request with and without a lead that wraps the
+phase, and requests of two sites on one domain in the same cycle.
 ``make coverage`` counts each of them as a cover property (see `Coverage`_).
 
 Coverage
@@ -624,9 +669,13 @@ whose data is missing or older than its binary, or that was run with other
 options than the list now gives, runs again first. With
 ``COVERAGE_RERUN=0``, as CI calls it, such a test fails the target instead.
 A test that fails as a known issue is run, but its data is left out.
+The LDO unit (``wk_ldo`` and its lanes) and the phase unit (``wk_phase``,
+its lanes and its tables) must also reach 90% of their line and branch
+points on their own.
 
 The unit testbenches of the allocator, the sequencers, the CORDIC, the
-magnitude engine and the spectrum chain are built by Verilator, because the
+magnitude engine, the spectrum chain and the phase trackers are built by
+Verilator, because the
 simulator's models write a data file without points. The figures therefore
 cover the seven top-level builds (``default``, ``cores4``, ``cores64``,
 ``sites1``, ``sites16``, ``bins2`` and ``bins16``) and every unit
@@ -798,6 +847,13 @@ reads the count from there.
        after each of them, and a lane regulating at a setpoint clipped at 0
    * - LDO unit
      - A fault edge that leaves two or more cores pending
+   * - Phase lane
+     - A stop on a flag loss while unlocked, on a sensor fault and on a
+       disable, a lock loss, a lock gained after a loss, a locked tracker
+       running on with its bin unflagged, and a request whose lead wraps
+       the phase (``θ + LD`` at or above 2**32) and one whose lead does not
+   * - Phase unit
+     - Requests of two sites on one domain in the same cycle
    * - Allocator
      - A filled pass, a scaled pass, a pass with every core boosting, and a
        pass that admits a boost
