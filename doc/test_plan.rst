@@ -341,9 +341,9 @@ out from the sinusoid alone. The tests are in
        ``(word * RECIP(R)) >> 16`` at every ratio from 4 to 64, for a
        random, the largest and a small word
 
-The window centres lay 0.08 cycles ahead of the minimum at 37.5 MHz and 0.7
-cycles ahead at 6.25 MHz (``make test``, ``tb_phase.1`` and
-``tb_phase.2``). A sweep of 240 seeds of the noisy 6.25 MHz tone with a lead
+In the listed tone and events cases the mean window centre lay within 0.4
+cycles of the minimum from 12.5 to 37.5 MHz, and 0.57 to 0.86 cycles ahead of
+it at 6.25 MHz (``make test``, the ``tb_phase`` tests). A sweep of 240 seeds of the noisy 6.25 MHz tone with a lead
 of ``6 + L`` found one seed that gained lock while Iv was 0.68 of its settled
 value and lost it 772 cycles later. A sweep of 520 seeds with the lead of
 ``7 + L`` showed no such loss, and no listed seed shows it, but the default
