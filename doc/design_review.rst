@@ -328,9 +328,24 @@ was written, with the architecture's new section and the requirements.
      - ``default.ldo_floor.1``, ``cores4.ldo_floor.1`` and
        ``cores64.ldo_floor.1`` run the floor clamping at level 0, the
        headroom at and one below its limit, and a rise with a clamped
-       setpoint that must complete. The first-droop case rests on the value
-       software gives ``LDO_HEADROOM`` and is not tested, because the LDO
-       plant of the harness sees no droop on its rail.
+       setpoint that must complete. For the first droop the LDO plant takes
+       its rail from the 37.5 MHz, Q 6 package PDN, less the package droop
+       and the local drop of its domain, and a regulating LDO short of its
+       setpoint plus its dropout faults. ``default.ldo_rail_hold.1``,
+       ``cores4.ldo_rail_hold.1`` and ``cores64.ldo_rail_hold.1`` measure
+       the depth a load step's droop reaches at the rail before the edge-5
+       bypass and set ``LDO_HEADROOM`` to the dropout plus that depth (2
+       plus 2 codes for 1.62 codes at 32 cores): every regulating lane of
+       the domain holds its setpoint, bypasses at edge 5 and never faults.
+       ``default.ldo_rail_dropout.1``, ``cores4.ldo_rail_dropout.1`` and
+       ``cores64.ldo_rail_dropout.1`` run the same droop one code short:
+       the lanes drop out from the crossing's sample, fault, stall until
+       their bypass has lasted ``LDO_SWITCH`` cycles, are logged and raise
+       the interrupt, with the per-core rule and its fault exemption judged
+       at every edge. ``default.droop_random.11``, ``cores4.droop_random.12``
+       and ``cores64.droop_random.13`` (``--opt ldo=1 --opt ldo_rail=1``) and
+       ``default.resonance.12`` (``--opt ldo=1``) run random droops and the
+       resonance with the rails coupled and the per-core rule at every edge.
    * - L-4
      - An overcurrent sags a regulating core below its requirement. The
        synchronizer, the latch and the switch time leave it there for about

@@ -34,7 +34,9 @@ Checks in every run
      - harness, every cycle
    * - Every core's LDO plant voltage plus its trim in force supports its
        domain's ratio, with the trim in force worked out from the ports and
-       the settings written and equal to the model's
+       the settings written and equal to the model's; with a PDN coupled to
+       the LDO rails, a regulating core at its own voltage and a bypassed
+       core without the rail's droop below its VID
      - harness, every cycle
    * - A regulating lane never raises its setpoint, and every bypass lasts
        ``LDO_SWITCH`` cycles
@@ -220,6 +222,39 @@ Top-level scenarios
        traffic (settings, trims, enables, fault clears and status reads) and
        fault pins of 1 to 199 cycles, against the model and the per-core
        rule at every edge
+   * - ``droop_random`` with ``--opt ldo=1 --opt ldo_rail=1``
+     - The same with the LDO rails on a package PDN of their own driven by
+       the cores' current and fault on dropout, so that lanes also fault
+       when their rail falls short. The per-core rule must judge every core
+       at every edge and some regulating lane must drop out. At 4, 32 and
+       64 cores (L-3)
+   * - ``ldo_rail_hold``
+     - A first droop on the 37.5 MHz, Q 6 package PDN with the LDO rails
+       coupled, every core stepping from idle to full activity. Its depth
+       at the rail before the edge-5 bypass is measured in a calibration
+       droop, and ``LDO_HEADROOM`` is set to the dropout plus that depth.
+       Every regulating lane of the watched domain holds its setpoint,
+       bypasses at edge 5 beside its throttle and raises no fault, and the
+       per-core rule judges every core at every edge. At 4, 32 and 64 cores
+       (L-3)
+   * - ``ldo_rail_dropout``
+     - The same droop with ``LDO_HEADROOM`` one code short: the lanes at
+       that trim drop out and raise their pins in their dropout cycles
+       exactly, stall from the fault edge until their bypass has lasted
+       ``LDO_SWITCH`` cycles, keep their sticky bits, are logged once each
+       in core order and raise ``o_irq``; a lane at a deeper trim does not
+       fault. The per-core rule judges every edge with the dropout cycles
+       exempt. At 4, 32 and 64 cores (L-3)
+   * - ``resonance`` with ``--opt ldo=1``
+     - The resonance run of ``resonance.11`` with LDO control on at mixed
+       trims and ``LDO_HEADROOM`` 8, the LDO rails coupled to the loop's
+       PDN and fault on dropout: the damping target and the per-core rule at
+       every edge
+   * - ``ldo_rail_selftest``
+     - The coupled LDO plant and the per-core rule fed with planted rail
+       drops: a dropout with its pin high in the first short cycle passes
+       as exempt, the same dropout with no pin must be reported, and a
+       bypassed core on a drooping rail must not be
    * - ``ldo_spec_dvfs_disable``, ``ldo_spec_switch``, ``ldo_spec_reset``,
        ``ldo_spec_held``, ``ldo_spec_refault``
      - Directed cases at their exact edges, at 4, 32 and 64 cores: a DVFS
@@ -248,10 +283,16 @@ Top-level scenarios
        below the rail after ``LDO_SWITCH`` cycles must each be reported. A
        faulted core that sags inside its exemption must not be reported
 
-The LDO plant of the harness sits on the regulator plant's rail, which
-carries no package droop, and no scenario turns on its fault on dropout. A
-dropout during a first droop, which ``LDO_HEADROOM`` is there to prevent, is
-therefore not exercised, and the second case of L-3 rests on the setting alone.
+The LDO plant of the harness sits on the regulator plant's rail unless a
+scenario couples a PDN model to it. The ``ldo_rail_*`` scenarios,
+``droop_random`` with ``--opt ldo_rail=1`` and ``resonance`` with
+``--opt ldo=1`` do: each rail is then the regulator's voltage less the
+package droop and the local drop of its domain, and a regulating LDO short
+of its setpoint plus the dropout loses regulation and raises its fault pin
+in that cycle. The tests are in ``dv/tests/test_list.d/ldo_rail.txt``. The
+per-core rule leaves the rail's droop under a bypassed core to the droop
+response, as the domain rule does (see the harness guide). The other LDO
+scenarios keep the plant on the regulator's VID.
 
 Phase registers, reset and lock events
 --------------------------------------
