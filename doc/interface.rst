@@ -1956,8 +1956,10 @@ reset. In a cycle ``t`` with ``k = s``, tracker ``s`` has the multiplier:
   ``((7 + L) * F) mod 2**32``, with ``L`` and ``F`` as they were in cycle
   ``t``.
 
-``LD`` is not cleared by a stop or a restart. A tracker takes its seed at
-most ``NUM_SITES + 5`` edges after it starts.
+``LD`` is not cleared by a stop or a restart. A restart at the edge that
+ends an issue cycle wins, so ``si`` is 0 after it and the new bin gets its
+own seed. A tracker takes its seed at most ``NUM_SITES + 5`` edges after it
+starts.
 
 Loop
 ~~~~
