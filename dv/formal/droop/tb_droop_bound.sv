@@ -28,7 +28,7 @@ module tb_droop_bound;
   int                                 bound_bypasses;
   int                                 added_stretches;
   int                                 joined_stretches;
-  logic             [             31:0] predict_draw;
+  logic             [           31:0] predict_draw;
 
   fv_droop_bound #(
       .NUM_SITES(NUM_SITES),

@@ -4,27 +4,27 @@ module fv_phase_checks
   import wk_pkg::*;
   import wk_phase_pkg::*;
 (
-    input logic                              i_clk,
-    input logic                              i_rst_n,
-    input logic                              i_enable,
-    input logic                              i_site_enable,
-    input logic                              i_site_fault,
-    input logic                              i_request,
-    input logic                              i_locked,
-    input logic                              i_run,
-    input logic                              i_zero,
-    input logic signed [PHASE_FILTER_W-1:0]  i_q2,
-    input logic        [ PHASE_SHIFT_W-1:0]  i_k2,
-    input logic signed [ PHASE_ERROR_W-1:0]  i_error
+    input logic                             i_clk,
+    input logic                             i_rst_n,
+    input logic                             i_enable,
+    input logic                             i_site_enable,
+    input logic                             i_site_fault,
+    input logic                             i_request,
+    input logic                             i_locked,
+    input logic                             i_run,
+    input logic                             i_zero,
+    input logic signed [PHASE_FILTER_W-1:0] i_q2,
+    input logic        [ PHASE_SHIFT_W-1:0] i_k2,
+    input logic signed [ PHASE_ERROR_W-1:0] i_error
 );
 
   localparam int EXACT_W = PHASE_FILTER_W + PHASE_ERROR_FRAC + 2;
   localparam logic signed [EXACT_W-1:0] ERROR_LIMIT = EXACT_W'(1) <<< (PHASE_ERROR_W - 1);
 
-  logic                             active_r;
-  logic                             run_r;
-  logic signed [       EXACT_W-1:0] exact;
-  logic signed [       EXACT_W-1:0] exact_r;
+  logic                      active_r;
+  logic                      run_r;
+  logic signed [EXACT_W-1:0] exact;
+  logic signed [EXACT_W-1:0] exact_r;
 
   // Form e = (q2 * 2**14) >> k2 at full width, 0 when m1 was 0
   logic signed [EXACT_W-1:0] scaled;

@@ -22,14 +22,14 @@ module fv_phase_lane
     input phase_t                              i_product
 );
 
-  logic                  first_r;
-  logic                  seed_pending;
-  freq_word_t            seed_word;
-  logic [DECIM_W-1:0]    seed_ratio;
-  logic                  request;
-  logic                  gained;
-  logic                  lost;
-  phase_status_t         status;
+  logic                        first_r;
+  logic                        seed_pending;
+  freq_word_t                  seed_word;
+  logic          [DECIM_W-1:0] seed_ratio;
+  logic                        request;
+  logic                        gained;
+  logic                        lost;
+  phase_status_t               status;
 
   wk_phase_lane #(
       .NUM_BINS(FV_BINS)

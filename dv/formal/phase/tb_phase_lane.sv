@@ -27,7 +27,7 @@ module tb_phase_lane;
   logic            [      DECIM_W-1:0] ratio;
   logic                                slot;
   phase_t                              product;
-  phase_t          [TAKE_EDGES-1:0] product_pipe;
+  phase_t          [   TAKE_EDGES-1:0] product_pipe;
   int                                  slot_every;
   int                                  slot_count;
 
@@ -177,9 +177,9 @@ module tb_phase_lane;
       // Draw a new tone, settings and slot spacing while disabled
       if (cycle % PHASE == 0) begin
         enable <= 1'b0;
-        loop <= draw_loop(($urandom_range(2) == 0));
-        width <= PHASE_WIDTH_W'(($urandom_range(7) == 0) ? 0 : $urandom_range(1, 255));
-        lead <= PHASE_LEAD_W'($urandom_range(0, 20));
+        loop   <= draw_loop(($urandom_range(2) == 0));
+        width  <= PHASE_WIDTH_W'(($urandom_range(7) == 0) ? 0 : $urandom_range(1, 255));
+        lead   <= PHASE_LEAD_W'($urandom_range(0, 20));
         slot_every = $urandom_range(1, 16);
         draw_tone();
         best_bin <= PHASE_BIN_W'($urandom_range(BINS - 1));
@@ -213,7 +213,9 @@ module tb_phase_lane;
       if ($urandom_range(9999) == 0) sample <= ($urandom_range(1) == 0) ? cal_t'(0) : '1;
       else begin
         jitter = $urandom_range(200);
-        sample <= cal_t'($rtoi(level + amplitude * $cos(angle) + noise * (jitter - 100) / 100.0 + 0.5));
+        sample <= cal_t'($rtoi(
+            level + amplitude * $cos(angle) + noise * (jitter - 100) / 100.0 + 0.5
+        ));
       end
       @(posedge clk);
     end
@@ -221,9 +223,10 @@ module tb_phase_lane;
     if (requests < CYCLES / 100) $error("tb_phase_lane: only %0d request cycles", requests);
     if (gains < 4) $error("tb_phase_lane: lock gained only %0d times", gains);
     if (losses < 2) $error("tb_phase_lane: lock lost only %0d times", losses);
-    if (error_edges < CYCLES / 4) $error("tb_phase_lane: error formed at only %0d edges", error_edges);
-    $display("tb_phase_lane: %0d cycles, %0d request cycles, %0d locks gained, %0d lost",
-             CYCLES, requests, gains, losses);
+    if (error_edges < CYCLES / 4)
+      $error("tb_phase_lane: error formed at only %0d edges", error_edges);
+    $display("tb_phase_lane: %0d cycles, %0d request cycles, %0d locks gained, %0d lost", CYCLES,
+             requests, gains, losses);
     $display("tb_phase_lane: error formed at %0d edges", error_edges);
     $finish;
   end
