@@ -384,11 +384,10 @@ out from the sinusoid alone. The tests are in
 
 In the listed tone and events cases the mean window centre lay within 0.4
 cycles of the minimum from 12.5 to 37.5 MHz, and 0.57 to 0.86 cycles ahead of
-it at 6.25 MHz (``make test``, the ``tb_phase`` tests). A sweep of 240 seeds of the noisy 6.25 MHz tone with a lead
-of ``6 + L`` found one seed that gained lock while Iv was 0.68 of its settled
-value and lost it 772 cycles later. A sweep of 520 seeds with the lead of
-``7 + L`` showed no such loss, and no listed seed shows it, but the default
-loop settings do not rule it out.
+it at 6.25 MHz (``make test``, the ``tb_phase`` tests). A sweep of 240 seeds of the noisy 6.25 MHz tone with a lock
+count of 256 found one seed that gained lock while Iv was 0.68 of its settled
+value and lost it 772 cycles later. A sweep of 300 seeds at the present
+default of 1,024 showed no such loss.
 
 Spectrum path
 -------------
