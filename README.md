@@ -11,15 +11,19 @@ once every 10 us by weighted max-min sharing, and steps each domain's voltage
 and frequency through its regulator and clock generator in a safe order.
 Each core's integrated LDO can run the core below its domain's rail by a
 trim of its own, and is bypassed within the five-cycle droop bound, on every
-rise of voltage and on a fault. Software reaches it over APB4.
+rise of voltage and on a fault. A tracking loop per site can lock to a
+flagged supply resonance and stretch the clock of the site's domains in a
+window centred on each predicted supply minimum. Software reaches it over
+APB4.
 
-This is release 1.1, which `BUILD[31:24]` reads as 0x11. It adds per-core
-LDO control, the first of the requirements' later work, to the features of
-release 1.0. With LDO control off, its reset state, and every LDO fault pin
-low, the block behaves as release 1.0 at every other port and register,
-except that `BUILD` reads release 1.1 and bit 11 of `IRQ_ENABLE` can be
-written. The fault pins are watched even with LDO control off. The known
-issues are listed at the end of this page.
+This is release 1.2, which `BUILD[31:24]` reads as 0x12. It adds
+phase-aligned clock stretching to the features of release 1.1, which brought
+per-core LDO control. With the phase trackers off, their reset state, the
+block behaves as release 1.1 at every other port and register, except that
+`BUILD` reads release 1.2, bit 12 of `IRQ_ENABLE` can be written and the
+phase region at 0xC000 is mapped. With LDO control off too and every LDO
+fault pin low, it behaves as release 1.0 in the same way. The known issues
+are listed at the end of this page.
 
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 and the C register header is [sw/wk_pcu_regs.h](sw/wk_pcu_regs.h). The review
@@ -33,7 +37,9 @@ findings and the tests that cover them are in
                 +----------------------------------------------------------------------------+
 i_sense_code -->| wk_sense --site level--------------> wk_droop --level per core, regulate---+--> o_core_throttle
 i_sense_valid   |  | calibrated sample                   ^   ^   ^ damping pulse             |--> o_clk_stretch
-                |  v                                     |   |   |                           |--> o_ldo_regulate
+                |  +--------> wk_phase --prediction------+   |   |                          |--> o_ldo_regulate
+                |  |          (trackers, one per site)                                       |
+                |  v               ^ flags, averages, bin words                              |
                 | wk_decim --> wk_goertzel --results--> wk_resdet --flags--> wk_damp         |
                 | (CIC, FIR,   (bins, CORDIC,           (averages,          (token           |
                 |  DC block)    window, log power)       thresholds, sweep)  buckets)        |
@@ -88,6 +94,14 @@ i_therm_trip -->|  windows, thermal)            emergency)        targets)      
   it raises the frequency, a droop bypass at edge 5 beside the throttle, and
   sticky faults that stall the core until its bypass has lasted the switch
   time, each logged.
+- Phase-aligned clock stretching: a tracker per site, started on a flagged
+  resonance from its strongest bin's word, with a DC blocker, I/Q mixers
+  and low-pass filters, a normalized proportional-integral loop whose
+  shifts scale with the tone, lock and unlock counts, and a request while
+  the phase predicted for the clock generator's latency lies in a window
+  around the supply minimum, ORed per domain into the stretch register at
+  edge 5 beside the reactive term. Lock gained and lost are logged, and a
+  lost lock interrupts.
 - APB4 register file of one block per region, with a loop-group commit, a
   spectrum commit and a VF-table commit, sticky status, counters, an event log
   of 128 entries with spectrum snapshots that software releases, and an
