@@ -369,3 +369,139 @@ was written, with the architecture's new section and the requirements.
        ``cores64.ldo_fault_log.1`` fault many cores at one edge while sensor
        faults and stray responses keep the arbiter busy, and check that
        every fault is logged once, in core order.
+
+Phase-aligned clock stretching
+------------------------------
+
+The phase-aligned clock stretching of release 1.2 was reviewed in the same
+way before its RTL was written, by a reviewer who worked the loop through by
+hand and with a small floating-point model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P-1
+     - With the error taken as ``Q``, a phase lead gives ``Q > 0`` and the
+       update pushes ``θ`` further ahead, so the loop settles half a turn
+       off with ``I = -A/2``. A lock test on ``|I|`` accepts it, and every
+       window lands on the supply maximum. A bit-exact model written from
+       the same rule repeats the error.
+     - high
+     - The error is ``-Q``. Lock and requests compare signed ``I`` with the
+       threshold, and ``I <= 0`` is out of lock.
+     - ``tb_phase.1`` to ``.9`` drive a known sinusoid and check ``Iv > 0``
+       in lock and every window centred on the sinusoid's minimum. The
+       ``stretch`` tests (``default.stretch.1`` to ``.9`` and one at each of
+       the sites1, sites16, bins2 and bins16 builds) read the supply minima
+       from the PDN model, not from the sensor codes.
+   * - P-2
+     - ``Q`` normalized by the leading one of ``|I|`` has no bound near
+       quadrature. A 400-code DVFS step under a 40-code, 6.25 MHz tone threw
+       the phase by up to 2.4 turns in one cycle and broke lock in every
+       seed.
+     - high
+     - ``-Q`` is normalized by the leading one of ``max(|I|, |Q|)``, so
+       ``e`` stays within -2 to 2 at any phase and the gain near lock is
+       unchanged.
+     - ``phase_dvfs_step`` (``default.1``, ``sites1.2``, ``sites16.3``,
+       ``bins2.4``, ``bins16.5``) steps the home domain's regulator by 384
+       codes down and up under a locked 6.25 MHz tracker and checks that
+       lock is kept and the windows are aligned after each step. The lane
+       proof shows ``e`` within -2**15 to 2**15 - 1 for every input.
+   * - P-3
+     - Software re-centres the tracked bin after a sweep. Its averaging
+       restarts, the flag drops for four blocks, the tracker stops and then
+       needs up to 16,384 cycles to lock again. A tone between two bins
+       loses lock the same way when the tracked bin unflags first.
+     - medium
+     - A tracker runs while the site is flagged or it is locked. A locked
+       tracker is never reseeded by a flag drop, a settings change of its
+       bin or a new ratio, and stops only by losing lock with no flag, by a
+       sensor fault or by a disable.
+     - ``phase_bin_reprogram`` and ``phase_bin_between`` (each at
+       ``default.1``, ``sites1.2``, ``sites16.3``, ``bins2.4``,
+       ``bins16.5``) keep lock while the tracked bin's word is committed
+       anew and while a tone glides between two bins until their flags
+       trade places.
+   * - P-4
+     - One set of shifts cannot lock every tone. The mixing ripple at
+       twice the tone is too large relative to ``I`` at 1.5 MHz with a
+       fixed filter, and a slower filter took 81,000 cycles. At ``R = 64``
+       the lock time is 2.6 periods of a 62.5 kHz tone.
+     - medium
+     - The lock figure applies to the alignment tones (``R = 4``, 6.25 to
+       37.5 MHz). The shifts are offsets from a base set by the leading one
+       of the seed, and lower tones' lock times are measured and reported.
+     - The ``stretch`` tests check lock within 16,384 cycles of the flag at
+       the four alignment tones, seeded half a bin spacing off, and
+       ``make measure`` (``stretch.31`` to ``.35``) reports the lock times
+       of tones down to the ``R = 64`` band.
+   * - P-5
+     - A site enabled while already flagged, or a stuck-at-zero fault that
+       clears with the flags frozen high, starts the tracker while the
+       blocker still passes the supply level. The mixer turns it into a
+       rotating vector eight times ``I``, and lock took up to 19,200 cycles.
+     - medium
+     - The blocker is held preloaded while the tracker is inactive, so an
+       enable or a fault clear starts it from the present sample with a zero
+       output, and a tracker starts only after ``SETTLE`` cycles.
+     - ``phase_enable_flagged`` and ``phase_fault_clear`` (each at
+       ``default.1``, ``sites1.2``, ``sites16.3``, ``bins2.4``,
+       ``bins16.5``) check that no tracker starts before the settle count
+       and that each locks within 16,384 cycles plus the settle count.
+
+The cases below were found while the trackers were built and verified.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P-6
+     - The lead term counted the sensor delay from the edge that samples a
+       code, one cycle after the cycle whose voltage the code carries. At
+       37.5 MHz the window was centred 1 to 1.5 cycles after the supply
+       minimum, and stretch covered two minima in three.
+     - medium
+     - The delay is counted from the cycle in which the code is presented,
+       so ``D_in + D_out`` is 7 and the lead term is ``(7 + L) F``.
+     - ``default.stretch.1``, ``.2`` and ``.9`` and ``sites1.stretch.11``
+       at 37.5 MHz, and ``tb_phase.1``, ``.3`` and ``.7``.
+   * - P-7
+     - With a lock count of 256, a noisy 6.25 MHz tone passed the lock test
+       during pull-in, with ``Iv`` at two thirds of its final value, and
+       lost lock again 772 cycles later.
+     - low
+     - The default lock count is 1,024 cycles. No loss was seen in 600
+       pull-ins at 20 dB, and the slowest lock stays near 11,600 cycles.
+     - ``tb_phase.162``, the seed that lost lock, now passes.
+   * - P-8
+     - A locked tracker whose tone jumped from 25 to 12.5 MHz never lost
+       lock. The beat between the tone and the oscillator swept the vector
+       through the good region once a beat period, which restarted the run
+       of bad cycles, so the tracker kept requesting stretch at random
+       phases.
+     - medium
+     - In lock, the count rises on a bad cycle and falls on any other, so
+       lock is lost once bad cycles outnumber the others by ``UNLOCKN``.
+     - ``phase_jump`` (``default.1``, ``sites1.2``, ``sites16.3``,
+       ``bins2.4``, ``bins16.5``) checks the loss, the lost event and the
+       new lock on the other bin.
+   * - P-9
+     - The normalized error can reach -2**15 when ``-Q`` lies just below
+       the next power of two, which a bound of ``|e| < 2**15`` excludes.
+     - low
+     - The specification gives the range -2**15 to 2**15 - 1, which still
+       fits 16 bits.
+     - The lane proof (``make formal``, ``phase``) checks the range, and its
+       cover reaches -2**15.
