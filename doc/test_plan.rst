@@ -668,6 +668,67 @@ tests are in ``dv/tests/test_list.d/phase_figures.txt``.
      - Lock times of lower tones, 3.125 MHz at R = 8 down to 195 kHz at
        R = 64, reported with no figure
 
+Phase loop behaviour
+--------------------
+
+These scenarios hold locked trackers through the disturbances of the review
+findings and check how lock is lost and taken again. All but two drive the
+sensor codes with tones of 40 codes and 2 codes rms of noise at R = 4 and
+N = 256, and judge each run of ``o_clk_stretch`` against the known phase of
+its tone. ``phase_dvfs_step`` and ``phase_damp_unlock`` pump a Q 6
+resonance with the vector loop instead, and the first judges the stretch in
+force with the alignment meter. Lock is polled through ``PHASE_STATE`` of
+every enabled site, and the log and ``IRQ_STATUS.PHASE_LOST`` are read after
+each step. The tests are in ``dv/tests/test_list.d/phase_loop.txt``, at the
+default, sites1, sites16, bins2 and bins16 builds with a different tone at
+each.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - What it exercises
+   * - ``phase_dvfs_step``
+     - A regulator step of 60 VIDs (384 codes), down and then up, on the home
+       domain of a locked site under a 6.25 MHz resonance at 20 dB. Lock must
+       hold at every poll with no lock entry and no ``PHASE_LOST``, and over
+       16,384 cycles after each step the stretch in force must cover the
+       minimum, with the centre within ``max(1, P / 16)`` cycles, in 95% of
+       periods (P-2)
+   * - ``phase_bin_reprogram``, ``phase_bin_between``
+     - The tracked bin's word moved twice by a spectrum commit while locked,
+       so that its flag clears and sets again, and a tone gliding from a
+       quarter of a spacing above bin 0 to exactly between bins 0 and 1,
+       held there, and on until the two flags have traded places. Lock must
+       hold on the seed bin throughout, with no lock entry and the window on
+       the tone (P-3)
+   * - ``phase_enable_flagged``, ``phase_fault_clear``
+     - Trackers enabled on sites flagged for four blocks, by the site enable,
+       by one site's re-enable and by the global enable, and a stuck-at-zero
+       fault that clears with the site's flag frozen. No tracker may run
+       before ``SETTLE`` cycles, and each must lock within 16,384 cycles plus
+       ``SETTLE`` of the write or the clear, with bin 0 half a bin spacing
+       from the tone (P-5)
+   * - ``phase_stuck_track``
+     - A sensor that sticks under a tracking site. ``o_clk_stretch`` of its
+       domain must be low from the fourth cycle after the fault edge, and
+       ``o_irq`` and the lost entry must come at the edge after it
+   * - ``phase_damp_unlock``
+     - Damping turned on under locked trackers with ``AMP`` at 0.6 of the
+       ``Iv`` of the undamped tone. Every site must lose lock once, and no
+       domain may stretch afterwards
+   * - ``phase_two_sites``
+     - Two sites on tones of 25 and 37.5 MHz mapped to one domain and each
+       alone to another. The shared domain must stretch exactly in the cycles
+       in which either of the others does
+   * - ``phase_jump``
+     - The tone jumps from bin 0 to bin 1. Each site must lose lock, lock
+       again on bin 1 and centre its window on the new tone
+
+Until the reference model has phase trackers, it reports every phase
+register read and every predicted stretch, so these tests are listed as known
+issues with the result of their own checks.
+
 Cover points
 ------------
 
