@@ -39,9 +39,9 @@ struct LockedTone {
     clear_phase_lost_irq(ctx);
   }
 
-  void judge(Context& ctx, const char* label, uint64_t min_windows) {
+  void judge(Context& ctx, const char* label, uint64_t least) {
     for (int d = 0; d < kNumDomains; ++d)
-      if ((domains >> d) & 1u) meter.judge(ctx, d, label, min_windows);
+      if ((domains >> d) & 1u) meter.judge(ctx, d, label, least);
   }
 
   // No lost or gained event and no lost interrupt since the lock
@@ -96,7 +96,7 @@ WK_SCENARIO(phase_bin_reprogram, "the tracked bin's word changed by a spectrum c
     ctx.check((ctx.read(WK_PCU_RES_BIN_FLAGS(0)) & 1u) != 0, "bin 0 of site 0 did not flag again");
     ctx.check(unlocked == 0, "%llu reads of PHASE_STATE without LOCKED", static_cast<unsigned long long>(unlocked));
     ctx.check(read_phase(ctx, 0).bin == 0, "site 0 tracks bin %d", read_phase(ctx, 0).bin);
-    run.judge(ctx, "after the word change", 500);
+    run.judge(ctx, "after the word change", min_windows(hz, 12 * kPhaseBlockCycles));
   }
   run.expect_no_events(ctx, "bin reprogrammed");
 }
@@ -137,7 +137,7 @@ WK_SCENARIO(phase_bin_between, "a tone glides from a quarter bin above bin 0 to 
     }
     run.meter.stop();
     print_site0(ctx, leg.label);
-    run.judge(ctx, leg.label, 500);
+    run.judge(ctx, leg.label, min_windows(base, leg.glide + leg.dwell));
   }
   ctx.info("flag patterns of site 0 seen: bin 0 alone %d, both %d, bin 1 alone %d", only0, both, only1);
   ctx.check(only0 && only1, "the flags of bins 0 and 1 did not trade places (patterns seen 0x%x)", seen_flags);

@@ -81,5 +81,5 @@ WK_SCENARIO(phase_jump, "the tone jumps from bin 0 to bin 1 of every site: each 
   meter.stop();
   ctx.check(unlocked == 0, "%llu reads of PHASE_STATE without LOCKED", static_cast<unsigned long long>(unlocked));
   for (int d = 0; d < kNumDomains; ++d)
-    if ((domains >> d) & 1u) meter.judge(ctx, d, "new tone", 400);
+    if ((domains >> d) & 1u) meter.judge(ctx, d, "new tone", min_windows(to, 16384));
 }

@@ -55,8 +55,8 @@ WK_SCENARIO(phase_two_sites, "sites 0 and 1 lock to different tones and both map
   ctx.info("%llu cycles: domain 0 should stretch in %llu, both windows together in %llu", 
            static_cast<unsigned long long>(cycles), static_cast<unsigned long long>(union_cycles),
            static_cast<unsigned long long>(both));
-  meter.judge(ctx, 2, "site 0 alone", 500);
-  meter.judge(ctx, 3, "site 1 alone", 500);
+  meter.judge(ctx, 2, "site 0 alone", min_windows(hz0, 16384));
+  meter.judge(ctx, 3, "site 1 alone", min_windows(hz1, 16384));
   ctx.check(mismatches == 0, "domain 0 differed from the OR of its two sites in %llu cycles",
             static_cast<unsigned long long>(mismatches));
   ctx.check(both > 0 && both < union_cycles, "the two windows never overlapped or always did");
