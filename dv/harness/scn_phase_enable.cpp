@@ -15,11 +15,12 @@ int64_t write_edge(Context& ctx, uint16_t addr, uint32_t data) {
 // No site of `sites` may run before SETTLE cycles from `since`; then each must lock in the figure
 void expect_settle_then_lock(Context& ctx, uint32_t sites, int64_t since, const char* label) {
   uint64_t early = 0;
-  while (ctx.dut_cycle() < since + static_cast<int64_t>(WK_PCU_PHASE_SETTLE_RESET) - 16) {
-    for (int s = 0; s < kNumSites; ++s) {
+  const int64_t settle_end = since + static_cast<int64_t>(WK_PCU_PHASE_SETTLE_RESET) - 4;
+  while (ctx.dut_cycle() < settle_end) {
+    for (int s = 0; s < kNumSites && ctx.dut_cycle() < settle_end; ++s) {
       if (!((sites >> s) & 1u)) continue;
       const PhaseStatus status = decode_phase_state(ctx.read(WK_PCU_PHASE_STATE(s)));
-      if ((status.running || status.settled) && ++early <= 3)
+      if ((status.running || status.settled) && ctx.dut_cycle() < settle_end && ++early <= 3)
         ctx.check(false, "%s: site %d running %d settled %d at DUT cycle %lld, %lld cycles after the start", label, s,
                   status.running, status.settled, static_cast<long long>(ctx.dut_cycle()),
                   static_cast<long long>(ctx.dut_cycle() - since));

@@ -54,9 +54,10 @@ WK_SCENARIO(phase_fault_clear, "site 0 stuck at code 0 while locked, its flags f
   if (!ctx.wait_until([&]() { return cleared >= 0; }, 1000)) ctx.fail("site 0 did not leave fault");
   ctx.info("fault from DUT cycle %lld to %lld", static_cast<long long>(entered), static_cast<long long>(cleared));
   uint64_t early = 0;
-  while (ctx.dut_cycle() < cleared + static_cast<int64_t>(WK_PCU_PHASE_SETTLE_RESET) - 16) {
+  const int64_t settle_end = cleared + static_cast<int64_t>(WK_PCU_PHASE_SETTLE_RESET) - 4;
+  while (ctx.dut_cycle() < settle_end) {
     const PhaseStatus status = decode_phase_state(ctx.read(WK_PCU_PHASE_STATE(0)));
-    if (status.running && ++early <= 3)
+    if (status.running && ctx.dut_cycle() < settle_end && ++early <= 3)
       ctx.check(false, "site 0 running %lld cycles after its fault cleared, before the settle count",
                 static_cast<long long>(ctx.dut_cycle() - cleared));
   }
