@@ -7,13 +7,15 @@
 #include <optional>
 #include <sstream>
 
+#include "wk_pcu_regs.h"
+
 namespace wk {
 
 namespace {
 
 constexpr int kMaxMessages = 20;
-constexpr uint32_t kReleaseMajor = 1;
-constexpr uint32_t kReleaseMinor = 1;
+constexpr uint32_t kReleaseMajor = WK_PCU_BUILD_MAJOR_VALUE;
+constexpr uint32_t kReleaseMinor = WK_PCU_BUILD_MINOR_VALUE;
 constexpr uint32_t kCountMax = 65535;
 constexpr uint64_t kPeriod = 4000;
 constexpr uint64_t kPassBound = 1000;
@@ -27,7 +29,7 @@ constexpr uint8_t kIrqDroopEscalate = 1u << 2;
 constexpr uint8_t kIrqPeriod = 1u << 3;
 constexpr uint16_t kIrqThermal = 1u << 6;
 constexpr uint16_t kIrqLimit = 1u << 7;
-constexpr uint16_t kIrqMask = 0xFFF;
+constexpr uint16_t kIrqMask = 0x1FFF;
 constexpr uint16_t kIrqResonance = 1u << 4;
 constexpr uint16_t kIrqSweepDone = 1u << 5;
 
@@ -135,6 +137,8 @@ void Model::reset_state() {
   damp_.reset();
   log_.reset();
   ldo_.reset();
+  phase_.reset();
+  predicted_ = 0;
   result_in_ = ResultInputs();
   held_current_.assign(kNumCores, 0);
   loop_limit_now_ = loop_thermal_now_ = false;
@@ -447,6 +451,10 @@ void Model::step(const PortSample& s) {
   // LDO lanes from the levels, nominal VIDs and settings before the edge
   step_ldo(s);
 
+  // Phase trackers from the samples, flags and settings before the edge
+  predicted_ = phase_.predicted();
+  step_phase();
+
   // Pipeline and domain levels use the state before the edge
   step_domains();
   step_sites(s);
@@ -542,7 +550,7 @@ void Model::step(const PortSample& s) {
 void Model::step_domains() {
   for (int d = 0; d < kNumDomains; ++d) {
     throttle_out_[d] = domains_[d].level;
-    stretch_out_[d] = domains_[d].level >= 2;
+    stretch_out_[d] = domains_[d].level >= 2 || ((predicted_ >> d) & 1);
   }
 
   for (int d = 0; d < kNumDomains; ++d) {
@@ -623,6 +631,9 @@ void Model::step_sites(const PortSample& s) {
       }
       t.level = t.flag[1] ? 2 : (t.flag[0] ? 1 : 0);
     }
+
+    // Spectrum input
+    if (t.cal_valid) t.spectrum = static_cast<uint16_t>(std::clamp<int64_t>(t.cal, 0, 4095));
 
     // Calibration
     const int64_t gain = p.config.gain;
@@ -822,6 +833,29 @@ void Model::step_ldo(const PortSample& s) {
   if (ldo_.any_fault_edge()) irq_events_ |= LdoRef::kIrqFault;
 }
 
+// Phase trackers: bin flags and averages as detection holds them, the words of the results on
+// detection's inputs, and the ratio in force
+void Model::step_phase() {
+  PhaseRef::Inputs in;
+  for (int site = 0; site < kNumSites; ++site) {
+    in.sample[site] = sites_[site].spectrum;
+    in.fault[site] = sites_[site].fault;
+    in.mask[site] = site_mask_[site];
+    for (int bin = 0; bin < kNumBins; ++bin) {
+      const int entry = site * kNumBins + bin;
+      in.flag[entry] = has_resdet_ && resdet_.bin_flag(site, bin);
+      in.average[entry] = resdet_.average(site, bin);
+    }
+    in.res_word[site] = result_in_.word[site];
+  }
+  in.ratio = spectrum_.active().ratio;
+  in.res_valid = has_resdet_ && result_in_.res_valid;
+  in.res_bin = result_in_.res_bin;
+  in.event_ready = !has_log_ || log_.free_at_edge(LogRef::source_phase(), log_pop_now_);
+  phase_.edge(in);
+  if (phase_.lost()) irq_events_ |= PhaseRef::kIrqLost;
+}
+
 // When a command becomes due, note the edge for the issue bound
 void Model::step_readiness() {
   for (int d = 0; d < kNumDomains; ++d) {
@@ -927,6 +961,9 @@ void Model::step_loop(const PortSample& s) {
     if (loop_thermal_now_) events.push_back({LogRef::source_thermal(), 9, 0, loop_thermal_data_});
     if (ldo_.event_core() >= 0)
       events.push_back({LogRef::source_ldo(), LdoRef::kEventType, uint8_t(ldo_.event_core()), 0});
+    if (phase_.event())
+      events.push_back({LogRef::source_phase(), PhaseRef::kEventType, uint8_t(phase_.event()->site),
+                        phase_.event()->data});
     log_irq = log_.edge(timestamp_, events, log_pop_now_,
                         [&averages](int site, int bin) { return averages[site * kNumBins + bin]; });
     for (const std::string& text : log_.take_messages()) error(s.cycle, "log: " + text);
@@ -1104,6 +1141,8 @@ bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const 
       return !log_.write_legal(offset, data);
     case 0xB:
       return !ldo_.write_legal(offset);
+    case 0xC:
+      return !phase_.write_legal(offset);
     case 0x9:
       if (offset == 0x004 || (offset >= 0x020 && offset < 0x040)) return true;
       if (offset >= 0x100 || offset == 0x01C) {
@@ -1197,6 +1236,9 @@ void Model::apply_write(uint16_t address, uint32_t data) {
       break;
     case 0xB:
       ldo_.write(offset, data);
+      break;
+    case 0xC:
+      phase_.write(offset, data);
       break;
     case 0x9:
       if (offset == 0x000) dvfs_enable_ = data & 1;
@@ -1407,6 +1449,10 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
 
     case 0xB:
       if (ldo_.mapped(offset)) return ldo_.read(offset);
+      break;
+
+    case 0xC:
+      if (phase_.mapped(offset)) return phase_.read(offset);
       break;
 
     case 0x9:

@@ -12,6 +12,7 @@
 #include "dut_probe.h"
 #include "ldo_ref.h"
 #include "log_ref.h"
+#include "phase_ref.h"
 #include "resdet_ref.h"
 #include "spectrum_regs.h"
 #include "telem_ref.h"
@@ -93,6 +94,9 @@ class Model {
   // Every build of this release has the LDO ports, and the model compares them at every edge
   bool has_ldo() const { return true; }
 
+  // Phase trackers, each value as it is in the cycle after the last edge
+  const PhaseRef& phase() const { return phase_; }
+
   // Registers and bookkeeping
   bool read_prediction(uint16_t address, uint32_t* value) const;
   uint64_t timestamp() const { return timestamp_; }
@@ -132,6 +136,7 @@ class Model {
     uint16_t last_code = 0;
     uint16_t last_cal = 0;
     bool last_cal_unsure = false;
+    uint16_t spectrum = 0;
   };
 
   struct Domain {
@@ -229,6 +234,7 @@ class Model {
   void step_dvfs(const PortSample& s);
   void step_readiness();
   void step_ldo(const PortSample& s);
+  void step_phase();
   void step_power(const PortSample& s);
   void step_loop(const PortSample& s);
   void finish_loop();
@@ -338,6 +344,8 @@ class Model {
   DutProbe damp_probe_;
   DutProbe log_probe_;
   LdoRef ldo_;
+  PhaseRef phase_;
+  uint8_t predicted_ = 0;
   bool loop_bound_ = false;
   bool has_resdet_ = false;
   bool has_damp_ = false;
