@@ -53,7 +53,8 @@ WK_SCENARIO(phase_stuck_track, "site 0's sensor sticks while it tracks: lock and
   ctx.info("fault edge at DUT cycle %lld, %llu stretch windows before it, last stretch cycle %lld, first o_irq %lld",
            static_cast<long long>(fault), static_cast<unsigned long long>(windows), static_cast<long long>(last_high),
            static_cast<long long>(irq));
-  ctx.check(windows > 50, "only %llu stretch windows of domain 0 before the fault", static_cast<unsigned long long>(windows));
+  ctx.check(windows >= min_windows(hz, 1000), "only %llu stretch windows of domain 0 before the fault",
+            static_cast<unsigned long long>(windows));
 
   // Lock and request drop at fault + 1; the request reaches o_clk_stretch three edges later
   ctx.check(last_high <= fault + 3, "o_clk_stretch of domain 0 high in DUT cycle %lld, %lld cycles after the fault edge",
