@@ -149,6 +149,7 @@ release 1.1 is meant to behave as release 1.0, and the earlier tests of
 |---|---|---|---|
 | Sample crossing a threshold to throttle at every core of the domain | at most 5 cycles | 5 edges, counting the sampling edge, on every one of 5,986 crossings; also 5 edges while damping pulses run | `make test` (`droop_bound`, `damp_droop`) |
 | Sample crossing a threshold to LDO bypass at every regulating core of the domain | within the 5-cycle bound, at the edge of the throttle | 5 edges, the same edge as the throttle, on every one of 47,953 regulating-core crossings at droop level 1 and 34,182 at level 2 (32 cores), 4,859 at 4 cores and 101,784 at 64 cores | `make test` (`droop_bound` with `--opt ldo=1`) |
+| LDO headroom against a first droop on the 37.5 MHz, Q 6 package PDN, the LDO rails coupled to it | with `LDO_HEADROOM` at the dropout plus the depth the droop reaches before the edge-5 bypass, no LDO fault; one code less, the dropout faults, stalls, is logged and interrupts | depth at the rail before the edge-5 bypass 1.62 codes (8.1 mV) at 32 cores, 1.60 at 4 and 1.66 at 64 (package R scaled by 32 over the cores), the deepest of the droop, 2 cycles after the load step; at headroom 4 (dropout 2 plus 2) every regulating lane holds its setpoint with 0.34 to 0.40 codes to spare, bypasses at edge 5 and never faults; at headroom 3 the lanes at trim 3 (3 of 4, 1 of 1, 7 of 8) drop out from the crossing's sample by up to 0.66 codes, fault at edge 3 and stall 12 edges, each logged, with the interrupt; the per-core rule judged every core at every edge. Measured on commit e901932, whose LDO unit is that of release 1.1 | `make test` (`ldo_rail_hold`, `ldo_rail_dropout`) |
 | Bin power against a NumPy transform of the same codes, tones 20 dB above the floor | within 0.25 dB at every block length and ratio | worst 0.204 dB (N = 64), 0.157 (128), 0.088 (256), 0.088 (512), 0.086 (1,024), 0.080 (2,048), 0.079 (4,096); per ratio 0.095 to 0.204 dB, worst at R = 4 | `make test` (`tb_spectrum.1` to `.8`) |
 | The same, every block length at every even ratio | as above | worst 0.204 dB over 71,553 bin results | `make measure` (`tb_spectrum.21` to `.24`) |
 | Full-scale tones over 4,096 samples | no overflow | no accumulator assertion fired; worst tone bin 0.206 dB | `make test` (`tb_spectrum.12`) |
@@ -510,11 +511,6 @@ or hang.
   gained an LDO option that is off in their earlier runs, and the harness
   drives the LDO fault pins low and checks the LDO ports in every scenario.
   The other earlier tests keep their checks as they were.
-- The LDO plant of the harness takes each core's rail from the regulator
-  model, which has no supply droop, so the droop share of the headroom rule
-  is reached in no test. The plant can raise a core's fault pin while the
-  rail is too low for the setpoint (`fault_on_dropout`), but no scenario
-  turns that on.
 - The per-core voltage rule exempts a core from the edge its fault pin rises
   until its bypass has lasted `LDO_SWITCH` cycles, so the harness allows the
   two edges of regulator sag before the stall takes effect. The rule also
