@@ -725,9 +725,8 @@ each.
      - The tone jumps from bin 0 to bin 1. Each site must lose lock, lock
        again on bin 1 and centre its window on the new tone
 
-Until the reference model has phase trackers, it reports every phase
-register read and every predicted stretch, so these tests are listed as known
-issues with the result of their own checks.
+The runs at builds other than the default one are listed as known issues
+until they have been run against the reference model's phase trackers.
 
 Cover points
 ------------
