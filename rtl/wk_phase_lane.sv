@@ -120,8 +120,8 @@ module wk_phase_lane
   logic                               lock_nxt;
   logic                               lock_good;
   logic                               lock_bad;
-  logic                               lock_reach;
-  logic                               unlock_reach;
+  logic                               lock_reach_r;
+  logic                               unlock_reach_r;
   logic         [  PHASE_COUNT_W-1:0] count_r;
   logic         [  PHASE_COUNT_W-1:0] count_nxt;
   logic signed  [         LOCK_W-1:0] value_i;
@@ -236,8 +236,18 @@ module wk_phase_lane
   assign lock_bad = (value_i <= 0) || ((value_q <<< 2) >= value_i) ||
       (-(value_q <<< 2) >= value_i) || ((value_i <<< 1) < amp_min);
 
-  assign lock_reach = ({1'b0, count_r} + 1'b1) >= {1'b0, i_loop.lock_count};
-  assign unlock_reach = ({1'b0, count_r} + 1'b1) >= {1'b0, i_loop.unlock_count};
+  // Compare the next count with the lock counts a cycle ahead, because the lock bit feeds the
+  // enable of every loop register. The counts change only while the feature is disabled, when
+  // the tracker is idle, so a compare against the value of the previous cycle is exact.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lock_reach_r   <= 1'b0;
+      unlock_reach_r <= 1'b0;
+    end else begin
+      lock_reach_r   <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, i_loop.lock_count};
+      unlock_reach_r <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, i_loop.unlock_count};
+    end
+  end
 
   // Form the next lock bit and its count. In lock the count leaks down on every cycle that is
   // not bad instead of restarting, because a tone that has moved away beats through the good
@@ -246,9 +256,9 @@ module wk_phase_lane
     lock_nxt = lock_r;
     if (!active || (state_r != TRACK_RUN)) begin
       lock_nxt = 1'b0;
-    end else if (!lock_r && lock_good && lock_reach) begin
+    end else if (!lock_r && lock_good && lock_reach_r) begin
       lock_nxt = 1'b1;
-    end else if (lock_r && lock_bad && unlock_reach) begin
+    end else if (lock_r && lock_bad && unlock_reach_r) begin
       lock_nxt = 1'b0;
     end
   end
