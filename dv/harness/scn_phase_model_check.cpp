@@ -1,4 +1,5 @@
 // Reference model sensitivity on the phase path
+#include <algorithm>
 #include <cmath>
 #include <memory>
 
@@ -32,7 +33,7 @@ WK_SCENARIO(phase_model_check, "a second model flags every fault planted in its 
   auto rng = std::make_shared<std::mt19937_64>(ctx.opt.seed * 7919 + 3);
   ctx.after_edge.push_back([shadow, rng](const PortSample& s) {
     PortSample copy = s;
-    // Plant on one response in four and on one other cycle in 40
+    // Plant on one response in four and on one other cycle in 40, on a domain with a mask site
     if (shadow->armed && s.rst_n && s.pready && (*rng)() % 4 == 0) {
       if ((*rng)() % 2 == 0) {
         copy.prdata ^= 1u << ((*rng)() % 32);
@@ -43,7 +44,7 @@ WK_SCENARIO(phase_model_check, "a second model flags every fault planted in its 
       }
       ++shadow->planted;
     } else if (shadow->armed && s.rst_n && (*rng)() % 40 == 0) {
-      const int domain = static_cast<int>((*rng)() % kNumDomains);
+      const int domain = static_cast<int>((*rng)() % std::min(kNumSites, kNumDomains));
       copy.clk_stretch[domain] = !copy.clk_stretch[domain];
       ++(s.clk_stretch[domain] ? shadow->stretch_high : shadow->stretch_low);
       ++shadow->planted;
