@@ -328,6 +328,10 @@ section, beside the reference model.
    * - ``phase_random``
      - Random settings, enables, tones, stuck sensors and level steps over
        150,000 cycles against the model, at 8 and 16 sites and 16 bins
+   * - ``phase_model_check``
+     - A second model fed the outputs with faults planted in the stretch,
+       the read data and ``PSLVERR`` while every tracker is locked must
+       report each one, at three tones and at the sites and bins builds
 
 The random scenario sticks sensors but never drops the valid bit, so it
 does not exercise the missing condition. In ``droop_bound`` with ``--opt phase=1`` the tone stops
