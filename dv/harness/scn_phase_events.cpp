@@ -161,8 +161,10 @@ WK_SCENARIO(phase_events,
     ctx.check(irq_lost(ctx), "%s: PHASE_LOST not set", what);
     const PhaseTally tally = drain(ctx);
     expect_phase_entries(ctx, tally, sites, false, true, what);
-    ctx.check(tally.interleaved > 0, "%s: no other entry came between phase entries, so the arbiter was not busy",
-              what);
+    // One site gives one phase entry, so nothing can come between phase entries
+    if (kNumSites > 1)
+      ctx.check(tally.interleaved > 0, "%s: no other entry came between phase entries, so the arbiter was not busy",
+                what);
     ctx.info("%s: LOG_DROP rose by %u", what, log_drop(ctx) - drops);
     ctx.write_ok(WK_PCU_IRQ_STATUS, WK_PCU_IRQ_PHASE_LOST);
     for (int s = 0; s < kNumSites; ++s)
@@ -195,7 +197,7 @@ WK_SCENARIO(phase_events,
     ctx.check(ctx.read(WK_PCU_IRQ_STATUS) & WK_PCU_IRQ_SENSE_FAULT, "%s: SENSE_FAULT not set", what);
     const PhaseTally tally = drain(ctx);
     expect_phase_entries(ctx, tally, sites, false, true, what);
-    ctx.check(tally.interleaved > 0, "%s: no other entry came between phase entries", what);
+    if (kNumSites > 1) ctx.check(tally.interleaved > 0, "%s: no other entry came between phase entries", what);
     ctx.info("%s: LOG_DROP rose by %u", what, log_drop(ctx) - drops);
   }
 

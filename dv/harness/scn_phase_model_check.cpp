@@ -108,7 +108,8 @@ WK_SCENARIO(phase_model_check, "a second model flags every fault planted in its 
 
   // Plant faults under phase register reads and locked writes
   shadow->armed = true;
-  for (int round = 0; round < 300; ++round) {
+  // Go on past 300 rounds until 20 faults sit on predicted stretch, which one site gives rarely
+  for (int round = 0; round < 300 || (shadow->stretch_high < 20 && round < 3000); ++round) {
     const int site = static_cast<int>(ctx.rng() % kNumSites);
     ctx.read(WK_PCU_PHASE_STATE(site));
     ctx.read(WK_PCU_PHASE_FREQ(site));
