@@ -131,7 +131,11 @@ The harness runs one scenario at a time, for example
 `build/sim_default/wk_sim --scenario resonance --f-res 37.5e6 --q 6 --decim 4 --block 1024 --seed 11`
 or `build/sim_default/wk_sim --scenario cap-step --pl-short 180 --cores 32 --seed 3`.
 `build/sim_default/wk_sim --scenario ldo` prints every core's setpoint, state,
-voltage and held VID through a rise and a fall of the levels.
+voltage and held VID through a rise and a fall of the levels, and
+`build/sim_default/wk_sim --scenario stretch --f-res 37.5e6 --q 6 --decim 4 --block 256 --lead 3 --width 64 --snr 20 --seed 1`
+prints each site's lock time, seed bin, tracked frequency and amplitude, the
+histogram of window centres around the supply minima, and the share of
+minima that the predicted and the reactive stretch cover.
 `wk_sim --list` names them all, and [dv/harness/README.rst](dv/harness/README.rst)
 describes the options and plant models.
 
@@ -149,6 +153,14 @@ release 1.1 is meant to behave as release 1.0, and the earlier tests of
 |---|---|---|---|
 | Sample crossing a threshold to throttle at every core of the domain | at most 5 cycles | 5 edges, counting the sampling edge, on every one of 5,986 crossings; also 5 edges while damping pulses run | `make test` (`droop_bound`, `damp_droop`) |
 | Sample crossing a threshold to LDO bypass at every regulating core of the domain | within the 5-cycle bound, at the edge of the throttle | 5 edges, the same edge as the throttle, on every one of 47,953 regulating-core crossings at droop level 1 and 34,182 at level 2 (32 cores), 4,859 at 4 cores and 101,784 at 64 cores | `make test` (`droop_bound` with `--opt ldo=1`) |
+| Throttle and reactive stretch with the phase trackers locked or tracking | at most 5 cycles, unchanged | throttle at 5 edges on every one of 9,034 crossings; the stretch of every masked domain within 5 edges on every one of 4,589 level-2 crossings (earlier than 5 where a predicted window was already on), at 8, 1 and 16 sites | `make test` (`droop_bound` with `--opt phase=1`) |
+| Stretch in force at the supply minimum after lock: Q 6 resonance pumped at its frequency, damping off, tone-to-noise 20 dB, 6.25, 12.5, 25 and 37.5 MHz, R = 4, N = 256 and 1,024 | at least 95% of periods (architecture) | 100.0% of periods in every domain of all 13 runs (the eight tone and block cases, a clock-generator latency of 3, and one case each at 1 and 16 sites and at 2 and 16 bins); the reactive stretch alone covers 0.0% at 25 and 37.5 MHz, 0.1 to 0.3% at 12.5 MHz and 16.7 to 18.8% at 6.25 MHz | `make test` (`stretch.1` to `.14`) |
+| Window centre against the supply minimum | within max(1 cycle, 1/16 period) in at least 95% of periods (architecture) | 100.0% of periods in the same runs; with a known sinusoid on one tracker, mean centres within 0.4 cycles of the minimum from 12.5 to 37.5 MHz and 0.57 to 0.86 cycles early at 6.25 MHz, and `Iv` positive in every locked cycle | `make test` (`stretch.*`, `tb_phase.1` to `.9`) |
+| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture) | 1,086 to 3,441 cycles at every site of the same runs, the slowest at 6.25 MHz and N = 256 | `make test` (`stretch.*`) |
+| Lock of lower tones, down to the R = 64 band | reported, no figure | 3.125 MHz at R = 8: 5,997 to 6,303 cycles; 1.5625 MHz at R = 16: 6,447 to 11,940; 781 kHz at R = 32: 7,530 to 7,557, every minimum covered; at R = 64 (391 and 195 kHz) lock is declared after 2,613 to 8,646 cycles near the seed's frequency, off the tone (a known issue) | `make measure` (`stretch.31` to `.35`) |
+| Duty of a locked site's request | W/256 of each period, within one cycle | every run within one cycle of W/256 of the period at widths 16, 64, 128 and 200, at 12.5 and 15 MHz; time high 6.24 to 6.26%, 25.00%, 50.00 to 50.01% and 77.85 to 78.12% against 6.25, 25.00, 50.00 and 78.12% | `make test` (`stretch_duty`) |
+| Predicted request on a domain without a locked mask site | none | none, checked by `stretch_duty` and by an assertion in wk_phase at every edge of every run | `make test` |
+| Lock through a DVFS voltage step, a settings change of the tracked bin, and a tone between two bins whose flags trade places | lock kept, alignment within its figure (architecture) | lock kept with no lost event through a 384-code step down and up at 6.25 MHz, with the stretch in force at 100% of minima after each step; kept through a new word committed to the tracked bin and through a glide between two bins | `make test` (`phase_dvfs_step`, `phase_bin_reprogram`, `phase_bin_between`) |
 | LDO headroom against a first droop on the 37.5 MHz, Q 6 package PDN, the LDO rails coupled to it | with `LDO_HEADROOM` at the dropout plus the depth the droop reaches before the edge-5 bypass, no LDO fault; one code less, the dropout faults, stalls, is logged and interrupts | depth at the rail before the edge-5 bypass 1.62 codes (8.1 mV) at 32 cores, 1.60 at 4 and 1.66 at 64 (package R scaled by 32 over the cores), the deepest of the droop, 2 cycles after the load step; at headroom 4 (dropout 2 plus 2) every regulating lane holds its setpoint with 0.34 to 0.40 codes to spare, bypasses at edge 5 and never faults; at headroom 3 the lanes at trim 3 (3 of 4, 1 of 1, 7 of 8) drop out from the crossing's sample by up to 0.66 codes, fault at edge 3 and stall 12 edges, each logged, with the interrupt; the per-core rule judged every core at every edge. Measured on commit e901932, whose LDO unit is that of release 1.1 | `make test` (`ldo_rail_hold`, `ldo_rail_dropout`) |
 | Bin power against a NumPy transform of the same codes, tones 20 dB above the floor | within 0.25 dB at every block length and ratio | worst 0.204 dB (N = 64), 0.157 (128), 0.088 (256), 0.088 (512), 0.086 (1,024), 0.080 (2,048), 0.079 (4,096); per ratio 0.095 to 0.204 dB, worst at R = 4 | `make test` (`tb_spectrum.1` to `.8`) |
 | The same, every block length at every even ratio | as above | worst 0.204 dB over 71,553 bin results | `make measure` (`tb_spectrum.21` to `.24`) |
@@ -165,22 +177,24 @@ release 1.1 is meant to behave as release 1.0, and the earlier tests of
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 36 rows: 32 killed, 3 proved equivalent (m001, m034, and m027 under held sweep settings), 1 waived as equivalent (m002), in 281 s; the 6 LDO rows (m034 to m039) are 3 control and 3 datapath | `make mutants` |
-| Size at the slow corner | none given | 448,283 cells (94,715 registers), 61,864.9 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +34.3 ps by the synthesis tool's own timer, in the timebase; +640.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,213.3 ps and the droop-bypass register +1,068.5 ps by OpenSTA | `make synth` |
-| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
-| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 517,051 cells (109,960 registers), 71,222.4 um2; +89.5 ps by the synthesis tool's own timer, in a resonance detector lane; +571.7 ps by OpenSTA; the held VID into the sequencers +1,148.3 ps | `make synth SYNTH_BUILD=cores64` |
-| Hold slack of the 64-core build, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), close to the default build's -13.7 ps; the failing paths were not listed in this run (a known issue) | `make synth SYNTH_BUILD=cores64` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 94,390 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +196.2 ps, total 0; ports timed against the integrator's registers, worst input path +204.5 ps | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +7.4 ps, total 0 (+39.6 ps at WC); worst output path +49.3 ps | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 83,634 cells, 69 s on three threads | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 94,392 cells with the 2 RAM macros, 62 s on three threads | `make equiv` (`equiv-routed`) |
-| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 151,106 cells with the 2 RAM macros, 94 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
-| Default build against the RTL | proved equal | proved unit by unit: each of the 12 units synthesized alone and the top with the units as boxes, 441,819 cells in 13 netlists, all equivalent in 414 s of proofs on three threads (wk_goertzel 215,640 cells in 263 s, wk_ldo 7,953 cells in 4 s) | `make equiv` (`equiv-default`) |
-| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low and every LDO setpoint 0 from the first reset edge, every output known from the release on, with the LDO fault pins toggled during reset; 14 reset values and an unmapped read correct; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 136 cycles | `make gate` |
+| Size at the slow corner | none given | 502,832 cells (101,685 registers), 68,008.0 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +120.4 ps by the synthesis tool's own timer, on an input path into the snapshot queue; +594.6 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; wk_phase +161.3 ps by the synthesis timer; the held VID into the sequencers +1,219.7 ps and the droop-bypass register +1,101.5 ps by OpenSTA | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
+| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | 877,612 cells (173,891 registers), 117,881.9 um2; -15.2 ps by the synthesis tool's own timer, in the timestamp counter, a miss (a known issue); +621.4 ps by OpenSTA; wk_phase +77.1 ps by the synthesis timer; hold before repair -13.7 ps on the RAM macro pins | `make synth SYNTH_BUILD=sites16` |
+| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | on the RTL of release 1.1, not run again: 517,051 cells (109,960 registers), 71,222.4 um2; +89.5 ps by the synthesis tool's own timer, in a resonance detector lane; +571.7 ps by OpenSTA; the held VID into the sequencers +1,148.3 ps | `make synth SYNTH_BUILD=cores64` |
+| Hold slack of the 64-core build, fast corner | no negative slack | on the RTL of release 1.1, not run again: -13.8 ps before any hold repair (OpenSTA, ideal clock), close to the default build's; the failing paths were not listed in that run (a known issue) | `make synth SYNTH_BUILD=cores64` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 102,425 cells and the 2 RAM macros at 41.6% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +178.8 ps, total 0; ports timed against the integrator's registers, worst input path +264.0 ps | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +7.5 ps, total 0 (+39.0 ps at WC); worst output path +51.5 ps | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 91,764 cells, 70 s on three threads | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 102,427 cells with the 2 RAM macros, 66 s on three threads | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 167,618 cells with the 2 RAM macros, 125 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit: each of the 13 units synthesized alone and the top with the units as boxes, 494,179 cells in 14 netlists, all equivalent in 391 s of proofs on three threads (wk_goertzel 215,640 cells in 230 s, wk_phase 51,160 cells in 25 s) | `make equiv` (`equiv-default`) |
+| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, with the LDO fault pins toggled during reset; reset values of 14 registers and of the phase region correct, 0xD000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 167 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
 | Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (863 of 863, Verilator counting a block of statements as one point) and 99.6% of branch points (942 of 946) over the 284 tests that passed, every unit at or above 97.1% of branches; wk_ldo alone 15 of 15 lines and 18 of 18 branches; 68 of 68 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
-| Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
+| Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge, with a free predicted request per domain; stretch is proved to be the level-2 term ORed with the previous edge's prediction, and every domain crossed at level 2 to be stretched within the bound; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
+| Phase tracker requests and error, proof | proved | on one lane with every input free, by k-induction at depth 6: a request only from a tracker that is locked and was active (enabled, site enabled, no sensor fault), and the normalized error `e` within -2**15 to 2**15 - 1; covers reach a request and `e` = -2**15; the same checks pass in simulation on three seeds | `make formal` (`phase`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
@@ -193,23 +207,26 @@ the final RTL. The tool builds for 1,950 ps and its timer checks the
 constraints' 2,500 ps. The flat netlist names registers by unit but not the
 other cells, so the registers are counted by the names of the netlist's
 flip-flops. The synchronizers of the thermal trip pin (2) and of the LDO fault
-pins (64) and the top level (1) hold the other 67.
+pins (64), the copy of the decimation ratio for the phase trackers (7) and
+the top level (1) hold the other 74. These figures are from the final RTL of
+release 1.2 (commit c019886).
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 43,817 | +163.4 ps, magnitude engines +227.0 ps |
-| wk_decim | 12,774 | +126.4 ps |
-| wk_regs | 10,430 | +261.6 ps |
-| wk_alloc | 7,609 | +245.7 ps |
-| wk_resdet | 5,879 | +136.4 ps |
-| wk_damp | 5,728 | +396.3 ps |
-| wk_sense | 2,840 | +407.5 ps |
-| wk_telem | 2,414 | +235.4 ps |
-| wk_cap | 1,152 | +230.7 ps |
-| wk_ldo | 928 | +454.4 ps |
-| wk_dvfs | 600 | +239.8 ps |
-| wk_droop | 400 | +385.1 ps |
-| wk_timebase | 77 | +34.3 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 43,817 | +164.8 ps, magnitude engines +161.2 ps |
+| wk_decim | 12,767 | +200.7 ps |
+| wk_regs | 10,646 | +120.4 ps |
+| wk_alloc | 7,609 | +399.4 ps |
+| wk_phase | 6,754 | +161.3 ps |
+| wk_resdet | 5,879 | +318.5 ps |
+| wk_damp | 5,728 | +395.8 ps |
+| wk_sense | 2,840 | +362.2 ps |
+| wk_telem | 2,414 | +300.7 ps |
+| wk_cap | 1,152 | +303.5 ps |
+| wk_ldo | 928 | +486.0 ps |
+| wk_dvfs | 600 | +229.0 ps |
+| wk_droop | 400 | +438.0 ps |
+| wk_timebase | 77 | +178.6 ps |
 
 ## Layout
 
@@ -217,7 +234,7 @@ pins (64) and the top level (1) hold the other 67.
 tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
 takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
 placement, clock tree, routing and the merged GDS, with the two RAM macros.
-The default build is 448,283 cells after synthesis, far past one layout run,
+The default build is 502,832 cells after synthesis, far past one layout run,
 while the reduced build keeps every unit and the top level with fewer cores,
 sites and bins. Every size uses the same settings (syn/config.mk) and
 constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
@@ -242,34 +259,37 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 89,148 (19,294) | 143,693 (30,708) |
-| Cells after layout, beside 2 RAM macros | 94,390 | 151,104 |
-| Cell area | 13,551.0 um2 | 21,859.8 um2 |
-| Core area, utilization | 34,166.5 um2, 41.7% | 54,318.8 um2, 41.6% |
+| Cells after synthesis (registers) | 97,262 (20,397) | 157,789 (32,758) |
+| Cells after layout, beside 2 RAM macros | 102,425 | 167,616 |
+| Cell area | 14,636.1 um2 | 23,961.3 um2 |
+| Core area, utilization | 36,893.9 um2, 41.6% | 59,114.6 um2, 41.7% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +196.2 ps (0) | +215.6 ps (0) |
-| Worst hold slack at BC (total) | +7.4 ps (0) | +4.9 ps (0) |
-| Hold slack at WC, setup slack at BC | +39.6 ps, +973.9 ps | +34.7 ps, +1,001.5 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +204.5 ps, +986.5 ps | +289.1 ps, +913.4 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +86.7 ps, +49.3 ps | +76.3 ps, +46.9 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 319.4 to 335.8 ps, 168.2 to 179.7 ps | 298.4 to 320.4 ps, 159.7 to 175.0 ps |
-| Held VID into the sequencer decision, setup at WC, hold at BC | +1,514.6 ps, +114.4 ps | +1,500.7 ps, +114.6 ps |
-| LDO droop-bypass register, setup at WC, hold at BC | +683.9 ps, +35.9 ps | +718.6 ps, +43.8 ps |
-| I/O pins, on pin slots | 647 on 7,816 | 658 on 9,820 |
-| Hold buffers | 2,059 | 2,255 |
-| Run time on 3 threads, synthesis and layout | 22 s and 211 s | 25 s and 245 s |
+| Worst setup slack at WC (total) | +178.8 ps (0) | +177.2 ps (0) |
+| Worst hold slack at BC (total) | +7.5 ps (0) | +5.2 ps (0) |
+| Hold slack at WC, setup slack at BC | +39.0 ps, +1,001.8 ps | +22.9 ps, +1,007.4 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +264.0 ps, +882.4 ps | +260.2 ps, +937.8 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +75.6 ps, +51.5 ps | +81.9 ps, +48.6 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 282.5 to 298.8 ps, 155.0 to 164.6 ps | 329.7 to 351.0 ps, 173.8 to 194.0 ps |
+| Held VID into the sequencer decision, setup at WC, hold at BC | +1,475.5 ps, +123.3 ps | +1,507.1 ps, +110.9 ps |
+| LDO droop-bypass register, setup at WC, hold at BC | +649.5 ps, +35.1 ps | +691.6 ps, +49.9 ps |
+| I/O pins, on pin slots | 647 on 8,116 | 658 on 10,244 |
+| Hold buffers | 1,572 | 3,154 |
+| Run time on 3 threads, synthesis and layout | 27 s and 268 s | 36 s and 307 s |
 
-Both columns are from the final RTL of release 1.1. Run times were taken on
-a shared machine under a load average of 7 to 9. The worst setup path lies in
-the magnitude engine at the small size and in the Goertzel pipeline at the
-larger one. The worst hold path at BC lies in the Goertzel pipeline at the
-small size and in a resonance detector lane at the larger one. At 4 cores
+Both columns are from the final RTL of release 1.2 (commit c019886). Run
+times were taken on a shared machine under a load average of 8 to 13. The
+worst setup path lies in a Goertzel pipeline at the small size and in the
+magnitude engine at the larger one. The worst hold path at BC lies in the
+CORDIC at the small size and in a resonance detector lane at the larger one.
+Each layout holds every phase tracker of its size, one at the small size and
+two at the larger one. At 4 cores
 every domain has at most one lane, so these layouts time the held VID
 without a minimum. The LDO paths are far from the worst: the held VID
 reaches the sequencers' decision registers with about 1.5 ns to spare at WC,
-and the droop-bypass register of `o_ldo_regulate` with about 0.7 ns. After
+and the droop-bypass register of `o_ldo_regulate` with about 0.65 ns. After
 synthesis, where the minimum takes four lanes a domain at 32 cores and eight
-at 64, the held VID has 1,213.3 ps and 1,148.3 ps to spare. With the ports timed
+at 64, the held VID has 1,219.7 ps and, on the RTL of release 1.1,
+1,148.3 ps to spare. With the ports timed
 against the clock at i_clk instead, the same sizes took 12,308 and 10,918
 hold buffers, most of them on the input paths.
 
@@ -285,8 +305,9 @@ with the platform's cell models and no timing, starting with every register
 unknown. It holds reset for four cycles, with the LDO fault pins toggling, and
 checks that every control output is low and every LDO setpoint 0 from the
 first reset edge and every output is known from the release on. It then reads
-fourteen reset values (the LDO region's among them) and an unmapped address,
-checks every LDO setpoint at the boot VID once that is written, and crosses
+fourteen reset values (the LDO region's among them), the phase region's reset
+values, an unmapped address (0xD000) and a hole of the phase region, checks
+every LDO setpoint at the boot VID once that is written, and crosses
 both first-droop thresholds of site 0 with domains 0 and 2 in its mask,
 expecting the throttle at cores 0 and 1 and, at level 2, the stretch of those
 domains five edges after the sample.
@@ -309,8 +330,60 @@ in dv/coverage/exclusions.txt. The test plan lists the figures.
 
 ## Known issues
 
-Each line below was reread for release 1.1. None is a known data corruption
+Each line below was reread for release 1.2. None is a known data corruption
 or hang.
+
+- At the 16-site build the synthesis tool's own timer misses the clock
+  (`make synth SYNTH_BUILD=sites16`). On the final RTL it read -15.2 ps on
+  the timestamp counter, whose low bits also load the time capture of every
+  event source (70 at 16 sites), so they switch slowly into the counter's
+  carry chain. A second attempt, with the log taking its time from a copy
+  one cycle late, gave the timebase +187.8 ps but read -89.3 ps in the
+  CORDIC, whose RTL did not change and which had +115.9 ps in the run
+  before. That change was therefore not kept. The best figure at 16 sites
+  was +29.5 ps, on an earlier RTL of release 1.2 with the same timebase and
+  CORDIC. OpenSTA gives the same netlists +621.4 and +611.8 ps, and the
+  default build meets the clock (+120.4 ps).
+- `sites1.phase_damp_unlock.2` fails. At the one-site build damping lowers
+  the 37.5 MHz tone only from 30.1 to 26.9 codes, so the tracker stays
+  locked, as it should, and the case of a ripple falling under the
+  amplitude threshold is not reached. The other four builds reach it.
+- The lock figure holds with room at the alignment tones: the slowest lock
+  after a flag in the `stretch` tests took 3,441 cycles at 6.25 MHz. A sweep
+  of the reference model alone, with seeds below the tone, where the base
+  of the shifts is one step larger, and with the settle count counted in,
+  took up to 13,494 cycles. Loop offsets one step faster (2, 5 and 9) halved
+  that in the same sweep, but were not adopted, because the tests and the
+  sign-off of this release had been run at the present defaults.
+- Below the alignment tones the trackers are reported, not judged
+  (`make measure`, `stretch.31` to `.35`). Down to 781 kHz they lock within
+  12,000 cycles and cover every minimum. At R = 64 (391 and 195 kHz) they
+  declare lock near the seed's frequency while the tone lies a few
+  kilohertz away, and the windows cover 66% and 4% of the minima. The DC
+  blocker's pole also leads the phase at these tones.
+- `PHASE_RANGE` resets to 390.6 kHz, which is half a bin spacing at R = 4
+  and N = 128 and less than that at N = 64, so a tone half a bin off a bin of
+  a 64-sample block cannot be reached with the reset value.
+- The phase delay of 7 cycles counts from the cycle in which a sensor code
+  is presented. A sensor whose code describes the voltage at another point
+  of its cycle needs `STRETCH_LEAD` adjusted by that offset.
+- The unit test of the trackers drives the spectrum input directly, and the
+  top-level tests pump a resonance in the harness's PDN model, whose sensor
+  codes follow the model's voltage in the same cycle. No test uses a sensor
+  with a delay of its own.
+- The phase scenarios run at the default, sites1, sites16, bins2 and bins16
+  builds. The 4- and 64-core builds run the trackers only in the earlier
+  scenarios, with the feature off.
+- The LDO plant's dropout detector raises the fault pin in the cycle the
+  rail falls short, so the first dropout cycle is already inside the fault
+  exemption of the per-core rule. With a PDN coupled, the per-core rule
+  takes a bypassed core at its regulator's VID, leaving the rail's droop to
+  the droop response as the domain rule does, so a dropout shows in the rule
+  only if it goes deeper than the trim in force; the fault pin checks of
+  `ldo_rail_dropout` catch it. The package resistance of `ldo_rail_hold`
+  and `ldo_rail_dropout` is scaled by 32 over the core count, so that every
+  build sees a droop of about 1.6 codes, and only one droop shape is tested.
+  No directed test has a dropout that starts after the crossing.
 
 - With the window off at N = 64 and 128, bins near a tone off the bin grid at
   0.40 of the output rate read up to 0.40 dB from the reference
@@ -347,8 +420,9 @@ or hang.
   and wk_timebase +245.3 ps before and +91.4 ps on the final RTL of
   release 1.0). On release 1.1 the worst path moved from a decimator lane
   (+110.1 ps) to the timebase (+34.3 ps, from +262.6 ps) with the last RTL
-  change, which touched neither unit, so the +34.3 ps is a thin margin.
-  OpenSTA without wires gives +640.9 ps.
+  change, which touched neither unit. On release 1.2 the default build reads
+  +120.4 ps, with the timebase at +178.6 ps, and OpenSTA without wires gives
+  +594.6 ps.
 - Before hold repair the synthesized default build misses hold at the fast
   corner by up to 13.7 ps (`make synth`), on 23 paths from flip-flops into
   the address, write data and enable pins of the RAM macros. The macros'
@@ -359,23 +433,24 @@ or hang.
   default build is not laid out. Between flip-flops the synthesized netlist
   meets hold by +3.0 ps, in a run of the same netlist before the timing read
   the macros' libraries.
-- The layout runs at reduced sizes only. The default build (448,283 cells) is
+- The layout runs at reduced sizes only. The default build (502,832 cells) is
   synthesized and timed by `make synth` but not laid out, and so is the
   64-core build (`make synth SYNTH_BUILD=cores64`). The LDO paths are
   therefore timed after layout at 4 cores only, where every domain has at
   most one lane and the held VID takes no minimum. At 32 and 64 cores they
   are timed after synthesis only, with an ideal clock and no wires.
 - The port timing assumes that the integrator's registers see the clock
-  within the window of this block's flip-flops at each corner (315 to 332 ps
-  at WC and 166 to 178 ps at BC on the small build). Inside the flow the hold
-  clock carries the fast corner's latency at the slow corner too, so input
+  within the window of this block's flip-flops at each corner (283 to 299 ps
+  at WC and 155 to 165 ps at BC on the small build of release 1.2). Inside
+  the flow the hold clock carries the fast corner's latency at the slow corner too, so input
   paths get more hold buffers than the slow corner needs. A path between a
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
   with the macro's own clock arrival. The alignment hooks into the stock
   flow's timing repair, and `make pnr` stops if the flow lacks it.
-- Hold slack after layout is thin (+7.4 ps and +4.9 ps at BC at the two
+- Hold slack after layout is thin (+7.5 ps and +5.2 ps at BC at the two
   sizes), with a hold uncertainty of 20 ps against 50 ps for setup. The run
-  on the final RTL of release 1.1 took 2,059 and 2,255 hold buffers, a run
+  on the final RTL of release 1.2 took 1,572 and 3,154 hold buffers, that
+  of release 1.1 2,059 and 2,255, a run
   one RTL change earlier 1,595 and 2,910, the run on the final RTL of
   release 1.0 2,024 and 2,831. No repeated run on one RTL was made, so the
   spread is not known.
@@ -511,6 +586,12 @@ or hang.
   gained an LDO option that is off in their earlier runs, and the harness
   drives the LDO fault pins low and checks the LDO ports in every scenario.
   The other earlier tests keep their checks as they were.
+- With release 1.2, `regs_errors` and `reset_apb_release` probe 0xD000
+  instead of 0xC000, which the phase region now maps, and the gate-level
+  test reads release 1.2, the phase reset values and 0xD000. The scenario
+  files of `droop_bound`, `droop_random` and `resonance` gained options
+  (`phase`, `ldo_rail` and `ldo`) that are off in their earlier runs. The
+  other earlier tests keep their checks as they were.
 - The per-core voltage rule exempts a core from the edge its fault pin rises
   until its bypass has lasted `LDO_SWITCH` cycles, so the harness allows the
   two edges of regulator sag before the stall takes effect. The rule also
