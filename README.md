@@ -142,12 +142,14 @@ describes the options and plant models.
 ## Measured results
 
 Figures from the default build unless a row says otherwise, measured on the
-final RTL of release 1.1, with the make target that measured each. The tests,
-mutants, coverage and proofs are from one run of `.ci/run` on 8 cores, on
-commit c31b838. The rows measured by `make measure` were taken on the RTL of
-release 1.0 and were not run again. Those runs keep LDO control off, where
-release 1.1 is meant to behave as release 1.0, and the earlier tests of
-`make test` check that, but the long runs themselves were not repeated.
+final RTL of release 1.2 (commit c019886), with the make target that
+measured each. The tests, mutants, coverage and proofs are from one run of
+`.ci/run` on 8 cores, on commit a9ac7db. The rows of `make measure` were
+run again for release 1.2 on commit c0503b1, whose RTL differs from the final
+one only inside the phase trackers, which those runs leave off, and every
+figure equals the one that release 1.0 measured. The lower-tone phase rows
+(`stretch.31` to `.35` of the same list) were run by the test runner on the
+final RTL.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -173,10 +175,10 @@ release 1.1 is meant to behave as release 1.0, and the earlier tests of
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 285 tests: 284 passed and `tb_spectrum.13` failed as a known issue, built and run with coverage counts in 639 s | `make test` |
+| Unit and top-level tests | all pass | 405 tests: 403 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,146 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 36 rows: 32 killed, 3 proved equivalent (m001, m034, and m027 under held sweep settings), 1 waived as equivalent (m002), in 281 s; the 6 LDO rows (m034 to m039) are 3 control and 3 datapath | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 42 rows: 37 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 410 s; the 6 rows of release 1.2 (m040 to m045) are 3 control and 3 datapath | `make mutants` |
 | Size at the slow corner | none given | 502,832 cells (101,685 registers), 68,008.0 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +120.4 ps by the synthesis tool's own timer, on an input path into the snapshot queue; +594.6 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; wk_phase +161.3 ps by the synthesis timer; the held VID into the sequencers +1,219.7 ps and the droop-bypass register +1,101.5 ps by OpenSTA | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
@@ -192,15 +194,16 @@ release 1.1 is meant to behave as release 1.0, and the earlier tests of
 | Default build against the RTL | proved equal | proved unit by unit: each of the 13 units synthesized alone and the top with the units as boxes, 494,179 cells in 14 netlists, all equivalent in 391 s of proofs on three threads (wk_goertzel 215,640 cells in 230 s, wk_phase 51,160 cells in 25 s) | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, with the LDO fault pins toggled during reset; reset values of 14 registers and of the phase region correct, 0xD000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 167 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 100.0% of line points (863 of 863, Verilator counting a block of statements as one point) and 99.6% of branch points (942 of 946) over the 284 tests that passed, every unit at or above 97.1% of branches; wk_ldo alone 15 of 15 lines and 18 of 18 branches; 68 of 68 cover points hit; 11 unreachable points excluded, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.9% of line points (981 of 982, Verilator counting a block of statements as one point) and 99.3% of branch points (1,057 of 1,064) over the 403 tests that passed, every unit at or above 97.1% of branches; wk_phase alone 68 of 68 lines and 101 of 104 branches, wk_ldo 15 of 15 and 18 of 18; 77 of 77 cover points hit; the generated tables and 11 unreachable points excluded, each with its reason | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge, with a free predicted request per domain; stretch is proved to be the level-2 term ORed with the previous edge's prediction, and every domain crossed at level 2 to be stretched within the bound; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
 | Phase tracker requests and error, proof | proved | on one lane with every input free, by k-induction at depth 6: a request only from a tracker that is locked and was active (enabled, site enabled, no sensor fault), and the normalized error `e` within -2**15 to 2**15 - 1; covers reach a request and `e` = -2**15; the same checks pass in simulation on three seeds | `make formal` (`phase`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 194 s on two job slots beside the tests, the droop-bound proof the longest at 193 s | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 234 s on two job slots beside the tests, the droop-bound proof the longest at 156 s | `make formal` |
 
-`.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh clone with an empty HOME in 15 min 45 s on 8 cores, against the half-hour aim.
+`.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
+clone with an empty HOME in 26 min 47 s on 8 cores, against the half-hour aim.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 the final RTL. The tool builds for 1,950 ps and its timer checks the
@@ -532,12 +535,18 @@ or hang.
   by reasoning, and m001 and m027 are proved equivalent. m018, waived as
   equivalent at the ports, is now caught by an assertion inside the extra
   site instance that it adds. The top-level mutants run on the one-site build
-  to save time. The LDO register region moved the line of m017, so its row
-  now names line 364, where the runner finds the same statement as before.
+  to save time. The LDO and phase register changes moved the line of m017,
+  so its row now names line 375, where the runner finds the same statement
+  as before, and m039 now names line 71.
   Of the six rows drawn on the LDO lines, m034 is proved equivalent, and
   m035, m037 and m039 are caught first by assertions in the design. The
   model comparison also catches m035 and m039 with the assertions off, and
-  m037 only in `ldo_held_each`, the test its row names.
+  m037 only in `ldo_held_each`, the test its row names. Of the six rows of
+  release 1.2 (m040 to m045), four lie on the phase tracker lines, one on
+  the changed lines of wk_droop and one on the phase register block. m040
+  is proved equivalent, because the lock test cannot pass at `Iv` = 0. The
+  proof script now reads the other RTL files for the modules that the
+  proved one instantiates.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
@@ -547,7 +556,14 @@ or hang.
   branch points that look reachable are not hit: a lane grant at its
   saturation bit, a DVFS timeout counter at its ceiling, an access in the
   snapshot window past the last slot word and the stuck-sample count at its
-  ceiling.
+  ceiling. Four more points of release 1.2 are not hit, and reasoning, not a
+  proof, says that none can be: the phase lane's lock count at its ceiling
+  (a count one short of `LOCKN` or `UNLOCKN` already changes the lock bit),
+  the upper bound of its frequency range at its ceiling (a seed below 2**30
+  plus a range below 2**28 cannot reach 2**32), the loop's hold branch (the
+  tracker enters `TRACK` only at a seed, which clears the loop), and the
+  default arm of the phase region's read mux. They were not excluded, so
+  they count as misses.
 - The equivalence proofs take every x of the RTL as don't-care. The RTL reads
   past the end of a few arrays whose size is not a power of two (in wk_decim,
   wk_sweep, wk_telem_period and wk_snapshot), where the netlist may hold any
