@@ -204,6 +204,8 @@ final RTL.
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
 clone with an empty HOME in 26 min 47 s on 8 cores, against the half-hour aim.
+After that run only this README and the line numbers of mutants m042 and m043,
+which the runner had found by their text, changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 the final RTL. The tool builds for 1,950 ps and its timer checks the
