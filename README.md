@@ -376,6 +376,11 @@ or hang.
   top-level tests pump a resonance in the harness's PDN model, whose sensor
   codes follow the model's voltage in the same cycle. No test uses a sensor
   with a delay of its own.
+- The 64-core build was not synthesized again for release 1.2, so its rows
+  give the figures of release 1.1. The top level keeps a 7-bit copy of the
+  decimator's ratio register for the trackers, which an assertion compares
+  with the original at every edge, rather than taking the decimator's
+  register out through a new port.
 - The phase scenarios run at the default, sites1, sites16, bins2 and bins16
   builds. The 4- and 64-core builds run the trackers only in the earlier
   scenarios, with the feature off.
