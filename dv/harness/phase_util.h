@@ -46,15 +46,26 @@ struct PhaseStatus {
   double freq_hz() const { return freq * kClockHz / kTurn; }
 };
 
+// Every site of the build
+inline uint32_t all_sites() { return kNumSites >= 32 ? 0xFFFFFFFFu : (1u << kNumSites) - 1u; }
+
+// Register words of the loop settings
+inline uint32_t phase_loop_word(const PhaseLoop& loop) {
+  return (loop.dcs << WK_PCU_PHASE_LOOP_DCS_SHIFT) | (loop.lpo << WK_PCU_PHASE_LOOP_LPO_SHIFT) |
+         (loop.kpo << WK_PCU_PHASE_LOOP_KPO_SHIFT) | (loop.kio << WK_PCU_PHASE_LOOP_KIO_SHIFT);
+}
+
+inline uint32_t phase_lock_word(const PhaseLoop& loop) {
+  return (loop.lock_count << WK_PCU_PHASE_LOCK_LOCKN_SHIFT) | (loop.unlock_count << WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT);
+}
+
 // Write the loop settings; the feature must be disabled
 inline void write_phase_loop(Context& ctx, const PhaseLoop& loop) {
-  ctx.write_ok(WK_PCU_PHASE_LOOP, (loop.dcs << WK_PCU_PHASE_LOOP_DCS_SHIFT) | (loop.lpo << WK_PCU_PHASE_LOOP_LPO_SHIFT) |
-                                      (loop.kpo << WK_PCU_PHASE_LOOP_KPO_SHIFT) |
-                                      (loop.kio << WK_PCU_PHASE_LOOP_KIO_SHIFT));
+  ctx.write_ok(WK_PCU_PHASE_LOOP, phase_loop_word(loop));
   ctx.write_ok(WK_PCU_PHASE_RANGE, loop.range);
   ctx.write_ok(WK_PCU_PHASE_AMP, loop.amp);
   ctx.write_ok(WK_PCU_PHASE_SETTLE, loop.settle);
-  ctx.write_ok(WK_PCU_PHASE_LOCK, loop.lock_count | (loop.unlock_count << WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT));
+  ctx.write_ok(WK_PCU_PHASE_LOCK, phase_lock_word(loop));
 }
 
 // Write lead, width and site enables, then set the global enable

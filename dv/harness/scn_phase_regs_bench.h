@@ -19,8 +19,6 @@ constexpr uint64_t kBenchLockCycles = 60000;
 constexpr int kBenchBootVid = 150;
 constexpr int kBenchBootRatio = 20;
 
-inline uint32_t all_sites() { return kNumSites >= 32 ? 0xFFFFFFFFu : (1u << kNumSites) - 1u; }
-
 // Short blocks of log_util.h, bin 0 on 25 MHz
 inline LoopSpectrum bench_spectrum() {
   LoopSpectrum spectrum;
@@ -84,15 +82,6 @@ inline bool bench_lock(Context& ctx, uint32_t sites, const PhaseSetup& setup, ui
   }
   ctx.info("lock after enable, cycles per site:%s", text.c_str());
   return all;
-}
-
-inline uint32_t phase_loop_word(const PhaseLoop& loop) {
-  return (loop.dcs << WK_PCU_PHASE_LOOP_DCS_SHIFT) | (loop.lpo << WK_PCU_PHASE_LOOP_LPO_SHIFT) |
-         (loop.kpo << WK_PCU_PHASE_LOOP_KPO_SHIFT) | (loop.kio << WK_PCU_PHASE_LOOP_KIO_SHIFT);
-}
-
-inline uint32_t phase_lock_word(const PhaseLoop& loop) {
-  return (loop.lock_count << WK_PCU_PHASE_LOCK_LOCKN_SHIFT) | (loop.unlock_count << WK_PCU_PHASE_LOCK_UNLOCKN_SHIFT);
 }
 
 // Runs of o_clk_stretch on one domain, timed against a site's tone

@@ -288,8 +288,6 @@ inline bool expect_lock(Context& ctx, uint32_t sites, int64_t since, uint64_t li
   return all;
 }
 
-inline uint32_t all_sites() { return (1u << kNumSites) - 1u; }
-
 // Nine tenths of the periods of a tone in a span, the least count of windows to judge
 inline uint64_t min_windows(double hz, uint64_t cycles) {
   return static_cast<uint64_t>(0.9 * hz / kClockHz * static_cast<double>(cycles));
