@@ -10,6 +10,7 @@ module wk_decim
     input  cal_t         [NUM_SITES-1:0] i_sample,
     input  logic         [  DECIM_W-1:0] i_ratio,
     input  logic                         i_restart,
+    output logic         [  DECIM_W-1:0] o_ratio,
     output logic                         o_strobe,
     output spec_sample_t [NUM_SITES-1:0] o_sample
 );
@@ -204,6 +205,7 @@ module wk_decim
     );
   end
 
+  assign o_ratio  = ratio_r;
   assign o_strobe = strobe_r;
 
 `ifndef SYNTHESIS

@@ -20,6 +20,7 @@ module wk_phase
     input  logic          [      BIN_W-1:0]               i_res_bin,
     input  bin_result_t   [  NUM_SITES-1:0]               i_res,
     input  logic          [    DECIM_W-1:0]               i_ratio,
+    input  logic          [BLOCK_LOG_W-1:0]               i_block_log,
     input  domain_mask_t  [  NUM_SITES-1:0]               i_site_mask,
     input  logic                                          i_event_ready,
     output logic          [NUM_DOMAINS-1:0]               o_predict,
@@ -32,7 +33,7 @@ module wk_phase
   localparam int SLOT_W = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1;
   localparam logic [SLOT_W-1:0] SLOT_LAST = SLOT_W'(NUM_SITES - 1);
 
-  // Shared multiplier operands: A is F or the seed word, B the lead factor or RECIP(R)
+  // Shared multiplier operands: A is F, the shifted range or the seed word, B the lead factor or RECIP(R)
   localparam int MUL_A_W = PHASE_W;
   localparam int MUL_B_W = PHASE_RECIP_W;
   localparam int PART_A_W = MUL_A_W / 2;
@@ -40,7 +41,6 @@ module wk_phase
   localparam int PART_W = PART_A_W + PART_B_W;
   localparam int HALF_W = PART_A_W + MUL_B_W;
   localparam int PRODUCT_W = PHASE_W + 16;
-  localparam int SEED_SHIFT = 16;
   localparam int KIND_STAGES = PHASE_MUL_LATENCY - 1;
 
   // Best bin and word per site
@@ -52,7 +52,7 @@ module wk_phase
   // Lanes
   logic         [    NUM_SITES-1:0]                  slot_hit;
   logic         [    NUM_SITES-1:0]                  seed_pending;
-  freq_word_t   [    NUM_SITES-1:0]                  seed_word;
+  phase_t       [    NUM_SITES-1:0]                  seed_operand;
   logic         [    NUM_SITES-1:0][    DECIM_W-1:0] seed_ratio;
   logic         [    NUM_SITES-1:0]                  request;
   logic         [    NUM_SITES-1:0]                  gained;
@@ -163,10 +163,11 @@ module wk_phase
         .i_best_bin    (best_bin[s]),
         .i_best_word   (best_word[s]),
         .i_ratio       (i_ratio),
+        .i_block_log   (i_block_log),
         .i_slot        (slot_hit[s]),
         .i_product     (product_r),
         .o_seed_pending(seed_pending[s]),
-        .o_seed_word   (seed_word[s]),
+        .o_seed_operand(seed_operand[s]),
         .o_seed_ratio  (seed_ratio[s]),
         .o_request     (request[s]),
         .o_gained      (gained[s]),
@@ -184,7 +185,7 @@ module wk_phase
     end
   end
 
-  // Select the slot's operands, a seed while one is owed and the lead otherwise
+  // Select the slot's operands, a range or a seed while one is owed and the lead otherwise
   assign issue_seed = seed_pending[slot_r];
 
   wk_phase_recip u_recip (
@@ -192,7 +193,7 @@ module wk_phase
       .o_recip(recip)
   );
 
-  assign operand_a = issue_seed ? MUL_A_W'(seed_word[slot_r]) : o_status[slot_r].freq;
+  assign operand_a = issue_seed ? seed_operand[slot_r] : o_status[slot_r].freq;
   assign operand_b = issue_seed ? recip : MUL_B_W'(PHASE_DELAY) + MUL_B_W'(i_cfg.lead);
 
   // Multiply over three stages, then hold the product in its own register for the lanes, which take
@@ -218,7 +219,7 @@ module wk_phase
       part_r[3] <= PART_W'(operand_a_r[MUL_A_W-1:PART_A_W] * operand_b_r[MUL_B_W-1:PART_B_W]);
       half_r[0] <= HALF_W'(part_r[0]) + (HALF_W'(part_r[2]) << PART_B_W);
       half_r[1] <= HALF_W'(part_r[1]) + (HALF_W'(part_r[3]) << PART_B_W);
-      product_sel_r <= seed_stage_r[KIND_STAGES-1] ? full_product[SEED_SHIFT+:PHASE_W] :
+      product_sel_r <= seed_stage_r[KIND_STAGES-1] ? full_product[PHASE_PRODUCT_SHIFT+:PHASE_W] :
           full_product[PHASE_W-1:0];
       product_r <= product_sel_r;
     end

@@ -18,10 +18,11 @@ module wk_phase_lane
     input  logic            [  PHASE_BIN_W-1:0] i_best_bin,
     input  freq_word_t                          i_best_word,
     input  logic            [      DECIM_W-1:0] i_ratio,
+    input  logic            [  BLOCK_LOG_W-1:0] i_block_log,
     input  logic                                i_slot,
     input  phase_t                              i_product,
     output logic                                o_seed_pending,
-    output freq_word_t                          o_seed_word,
+    output phase_t                              o_seed_operand,
     output logic            [      DECIM_W-1:0] o_seed_ratio,
     output logic                                o_request,
     output logic                                o_gained,
@@ -36,12 +37,20 @@ module wk_phase_lane
   localparam int NORM_W = PHASE_FILTER_W + PHASE_ERROR_FRAC;
   localparam int GAIN_SHIFT = PHASE_W - PHASE_ERROR_FRAC;
   localparam int ERROR_GAIN_W = PHASE_ERROR_W + GAIN_SHIFT;
-  localparam int SUM_W = PHASE_W + 4;
+  localparam int INT_GAIN_SHIFT = GAIN_SHIFT + PHASE_FREQ_FRAC;
+  localparam int INT_GAIN_W = PHASE_ERROR_W + INT_GAIN_SHIFT;
+  localparam int INTEG_W = PHASE_W + PHASE_FREQ_FRAC;
+  localparam int SUM_W = INTEG_W + 4;
+  localparam int SCALE_W = $clog2(PHASE_SCALE_MAX + 1);
   localparam int DC_LEVEL_W = PHASE_DC_W - 8;
   localparam int FLAGS_W = 1 << PHASE_BIN_W;
   localparam int TAKE_EDGES = PHASE_MUL_LATENCY + 1;
   localparam logic [PHASE_COUNT_W-1:0] COUNT_MAX = '1;
+  localparam logic [PHASE_LOCK_W-1:0] LOCK_MAX = '1;
   localparam logic [PHASE_SHIFT_W-1:0] SHIFT_MAX = '1;
+  localparam logic [PHASE_INT_SHIFT_W-1:0] INT_SHIFT_MAX = PHASE_INT_SHIFT_W'(PHASE_INT_SHIFT_MAX);
+  localparam logic [PHASE_FREQ_FRAC-1:0] FRAC_ZERO = '0;
+  localparam logic [PHASE_FREQ_FRAC-1:0] FRAC_ONES = '1;
   localparam logic signed [DC_LEVEL_W-1:0] LEVEL_HIGH = DC_LEVEL_W'((1 << (PHASE_SAMPLE_W - 1)) - 1);
   localparam logic signed [DC_LEVEL_W-1:0] LEVEL_LOW = -DC_LEVEL_W'(1 << (PHASE_SAMPLE_W - 1));
   localparam logic [PHASE_W-1:0] HALF_TURN = PHASE_W'(1) << (PHASE_W - 1);
@@ -49,10 +58,27 @@ module wk_phase_lane
   typedef logic signed [PHASE_TABLE_W-1:0] table_value_t;
   typedef logic signed [MIX_W-1:0] mix_t;
   typedef logic signed [PHASE_FILTER_W-1:0] filter_t;
+  typedef logic [INTEG_W-1:0] integ_t;
 
   // Effective shift, limited to 31
   function automatic logic [PHASE_SHIFT_W-1:0] limit_shift(input logic [PHASE_SHIFT_W+1:0] total);
     return (total > (PHASE_SHIFT_W + 2)'(SHIFT_MAX)) ? SHIFT_MAX : total[PHASE_SHIFT_W-1:0];
+  endfunction
+
+  // Integral shift, limited to 39
+  function automatic logic [PHASE_INT_SHIFT_W-1:0] limit_int_shift(
+      input logic [PHASE_INT_SHIFT_W:0] total);
+    return (total > (PHASE_INT_SHIFT_W + 1)'(INT_SHIFT_MAX)) ? INT_SHIFT_MAX : total[PHASE_INT_SHIFT_W-1:0];
+  endfunction
+
+  // Steps of the lock count scale, min(max(K - 6, 0), 8)
+  function automatic logic [SCALE_W-1:0] count_scale(input logic [PHASE_SHIFT_W-1:0] base);
+    if (base <= PHASE_SHIFT_W'(PHASE_SCALE_BASE)) begin
+      return '0;
+    end else if (base >= PHASE_SHIFT_W'(PHASE_SCALE_BASE + PHASE_SCALE_MAX)) begin
+      return SCALE_W'(PHASE_SCALE_MAX);
+    end
+    return SCALE_W'(base - PHASE_SHIFT_W'(PHASE_SCALE_BASE));
   endfunction
 
   // Leading zeros of a word, 31 for zero
@@ -79,108 +105,125 @@ module wk_phase_lane
     return index;
   endfunction
 
-  logic                               active;
-  logic                               settled;
-  logic                               flagged;
-  logic                               bin_flagged;
-  logic         [        FLAGS_W-1:0] flags_padded;
+  logic                                 active;
+  logic                                 settled;
+  logic                                 flagged;
+  logic                                 bin_flagged;
+  logic         [          FLAGS_W-1:0] flags_padded;
 
   // DC blocker
-  cal_t                               dc_prev_r;
-  logic signed  [     PHASE_DC_W-1:0] dc_state_r;
-  logic signed  [     PHASE_DC_W-1:0] dc_state_nxt;
-  logic signed  [ PHASE_SAMPLE_W-1:0] dc_out_r;
-  logic signed  [ PHASE_SAMPLE_W-1:0] dc_out_nxt;
-  logic signed  [   PHASE_SAMPLE_W:0] dc_step;
-  logic signed  [     DC_LEVEL_W-1:0] dc_level;
-  logic         [  PHASE_COUNT_W-1:0] settle_r;
-  logic         [  PHASE_COUNT_W-1:0] settle_nxt;
+  cal_t                                 dc_prev_r;
+  logic signed  [       PHASE_DC_W-1:0] dc_state_r;
+  logic signed  [       PHASE_DC_W-1:0] dc_state_nxt;
+  logic signed  [   PHASE_SAMPLE_W-1:0] dc_out_r;
+  logic signed  [   PHASE_SAMPLE_W-1:0] dc_out_nxt;
+  logic signed  [     PHASE_SAMPLE_W:0] dc_step;
+  logic         [ PHASE_DC_SHIFT_W-1:0] dc_shift_r;
+  logic         [   PHASE_DC_SHIFT_W:0] dc_shift_sum;
+  logic signed  [       DC_LEVEL_W-1:0] dc_level;
+  logic         [    PHASE_COUNT_W-1:0] settle_r;
+  logic         [    PHASE_COUNT_W-1:0] settle_nxt;
 
   // Start, run and stop
-  track_state_e                       state_r;
-  track_state_e                       state_nxt;
-  logic                               run_on;
-  logic                               load;
-  logic                               seed_take;
-  logic                               seed_issue;
-  logic                               seed_sent_r;
-  logic                               seed_sent_nxt;
-  logic         [     TAKE_EDGES-1:0] seed_pipe_r;
-  logic         [     TAKE_EDGES-1:0] lead_pipe_r;
-  logic         [    PHASE_BIN_W-1:0] bin_r;
-  freq_word_t                         word_r;
-  logic         [        DECIM_W-1:0] ratio_r;
-  logic         [  PHASE_SHIFT_W-1:0] base_r;
-  phase_t                             low_r;
-  phase_t                             high_r;
-  logic         [          PHASE_W:0] seed_high;
+  track_state_e                         state_r;
+  track_state_e                         state_nxt;
+  logic                                 run_on;
+  logic                                 load;
+  logic                                 issue;
+  logic                                 range_issue;
+  logic                                 seed_issue;
+  seed_issue_e                          issue_r;
+  seed_issue_e                          issue_nxt;
+  logic         [       TAKE_EDGES-1:0] range_pipe_r;
+  logic         [       TAKE_EDGES-1:0] seed_pipe_r;
+  logic         [       TAKE_EDGES-1:0] lead_pipe_r;
+  logic                                 range_take;
+  logic                                 seed_take;
+  logic         [      PHASE_BIN_W-1:0] bin_r;
+  freq_word_t                           word_r;
+  logic         [          DECIM_W-1:0] ratio_r;
+  logic         [    PHASE_SHIFT_W-1:0] range_shift;
+  phase_t                               range_operand_r;
+  phase_t                               range_r;
+  logic         [    PHASE_SHIFT_W-1:0] base_r;
+  phase_t                               low_r;
+  phase_t                               high_r;
+  logic         [            PHASE_W:0] seed_high;
 
   // Lock
-  logic                               lock_r;
-  logic                               lock_nxt;
-  logic                               lock_good;
-  logic                               lock_bad;
-  logic                               lock_reach_r;
-  logic                               unlock_reach_r;
-  logic         [  PHASE_COUNT_W-1:0] count_r;
-  logic         [  PHASE_COUNT_W-1:0] count_nxt;
-  logic signed  [         LOCK_W-1:0] value_i;
-  logic signed  [         LOCK_W-1:0] value_q;
-  logic signed  [         LOCK_W-1:0] amp_min;
+  logic                                 lock_r;
+  logic                                 lock_nxt;
+  logic                                 lock_good;
+  logic                                 lock_bad;
+  logic                                 lock_reach_r;
+  logic                                 unlock_reach_r;
+  logic                                 freq_clear;
+  logic         [          SCALE_W-1:0] scale;
+  logic         [     PHASE_LOCK_W-1:0] lock_limit_r;
+  logic         [     PHASE_LOCK_W-1:0] unlock_limit_r;
+  logic         [     PHASE_LOCK_W-1:0] count_r;
+  logic         [     PHASE_LOCK_W-1:0] count_nxt;
+  logic signed  [           LOCK_W-1:0] value_i;
+  logic signed  [           LOCK_W-1:0] value_q;
+  logic signed  [           LOCK_W-1:0] amp_min;
 
   // Loop
-  logic                               loop_clear;
-  logic                               loop_run;
-  logic         [  PHASE_SHIFT_W-1:0] low_pass_shift;
-  logic         [  PHASE_SHIFT_W-1:0] prop_shift;
-  logic         [  PHASE_SHIFT_W-1:0] int_shift;
-  logic         [  PHASE_INDEX_W-1:0] table_index;
-  logic         [                1:0] sin_quadrant;
-  logic         [                1:0] cos_quadrant;
-  logic         [  PHASE_INDEX_W-2:0] sin_offset;
-  logic         [  PHASE_INDEX_W-2:0] cos_offset;
-  logic         [PHASE_QUARTER_W-1:0] sin_quarter;
-  logic         [PHASE_QUARTER_W-1:0] cos_quarter;
-  table_value_t                       cos_nxt;
-  table_value_t                       sin_nxt;
-  table_value_t                       cos_r;
-  table_value_t                       sin_r;
-  mix_t                               mix_i_r;
-  mix_t                               mix_q_r;
-  logic signed  [         DIFF_W-1:0] diff_i;
-  logic signed  [         DIFF_W-1:0] diff_q;
-  filter_t                            filter_i_r;
-  filter_t                            filter_q_r;
-  filter_t                            filter_i_nxt;
-  filter_t                            filter_q_nxt;
-  logic signed  [   PHASE_FILTER_W:0] sum_iq;
-  logic signed  [   PHASE_FILTER_W:0] diff_iq;
-  logic         [ PHASE_FILTER_W-1:0] abs_i;
-  logic         [ PHASE_FILTER_W-1:0] abs_q;
-  logic                               i_larger;
-  logic         [ PHASE_FILTER_W-1:0] norm_r;
-  filter_t                            neg_q_r;
-  logic                               zero_r;
-  logic         [  PHASE_SHIFT_W-1:0] lead_bit_r;
-  filter_t                            error_in_r;
-  logic signed  [         NORM_W-1:0] error_scaled;
-  logic signed  [  PHASE_ERROR_W-1:0] error_norm;
-  logic signed  [  PHASE_ERROR_W-1:0] error_r;
-  logic signed  [   ERROR_GAIN_W-1:0] error_gain;
-  logic signed  [   ERROR_GAIN_W-1:0] int_step;
-  logic signed  [          SUM_W-1:0] freq_sum;
-  phase_t                             freq_nxt;
-  phase_t                             prop_r;
-  phase_t                             freq_r;
-  phase_t                             step_r;
-  phase_t                             theta_r;
+  logic                                 loop_clear;
+  logic                                 loop_run;
+  logic         [    PHASE_SHIFT_W-1:0] low_pass_shift;
+  logic         [    PHASE_SHIFT_W-1:0] prop_shift;
+  logic         [PHASE_INT_SHIFT_W-1:0] int_shift;
+  logic         [    PHASE_INDEX_W-1:0] table_index;
+  logic         [                  1:0] sin_quadrant;
+  logic         [                  1:0] cos_quadrant;
+  logic         [    PHASE_INDEX_W-2:0] sin_offset;
+  logic         [    PHASE_INDEX_W-2:0] cos_offset;
+  logic         [  PHASE_QUARTER_W-1:0] sin_quarter;
+  logic         [  PHASE_QUARTER_W-1:0] cos_quarter;
+  table_value_t                         cos_nxt;
+  table_value_t                         sin_nxt;
+  table_value_t                         cos_r;
+  table_value_t                         sin_r;
+  mix_t                                 mix_i_r;
+  mix_t                                 mix_q_r;
+  logic signed  [           DIFF_W-1:0] diff_i;
+  logic signed  [           DIFF_W-1:0] diff_q;
+  filter_t                              filter_i_r;
+  filter_t                              filter_q_r;
+  filter_t                              filter_i_nxt;
+  filter_t                              filter_q_nxt;
+  logic signed  [     PHASE_FILTER_W:0] sum_iq;
+  logic signed  [     PHASE_FILTER_W:0] diff_iq;
+  logic         [   PHASE_FILTER_W-1:0] abs_i;
+  logic         [   PHASE_FILTER_W-1:0] abs_q;
+  logic                                 i_larger;
+  logic         [   PHASE_FILTER_W-1:0] norm_r;
+  filter_t                              neg_q_r;
+  logic                                 zero_r;
+  logic         [    PHASE_SHIFT_W-1:0] lead_bit_r;
+  filter_t                              error_in_r;
+  logic signed  [           NORM_W-1:0] error_scaled;
+  logic signed  [    PHASE_ERROR_W-1:0] error_norm;
+  logic signed  [    PHASE_ERROR_W-1:0] error_r;
+  logic signed  [     ERROR_GAIN_W-1:0] error_gain;
+  logic signed  [       INT_GAIN_W-1:0] error_int;
+  logic signed  [       INT_GAIN_W-1:0] int_step;
+  logic signed  [            SUM_W-1:0] freq_sum;
+  integ_t                               freq_low;
+  integ_t                               freq_high;
+  integ_t                               freq_nxt;
+  integ_t                               freq_r;
+  phase_t                               freq;
+  phase_t                               prop_r;
+  phase_t                               step_r;
+  phase_t                               theta_r;
 
   // Request
-  phase_t                             lead_r;
-  logic         [  PHASE_WIDTH_W-1:0] window_top;
-  logic                               in_window;
-  logic                               request_r;
-  logic                               request_nxt;
+  phase_t                               lead_r;
+  logic         [    PHASE_WIDTH_W-1:0] window_top;
+  logic                                 in_window;
+  logic                                 request_r;
+  logic                                 request_nxt;
 
   // Qualify the tracker and its flags
   assign active = i_enable && i_site_enable && !i_site_fault;
@@ -191,7 +234,7 @@ module wk_phase_lane
 
   // Step the DC blocker
   assign dc_step = $signed({1'b0, i_sample}) - $signed({1'b0, dc_prev_r});
-  assign dc_state_nxt = dc_state_r + (PHASE_DC_W'(dc_step) <<< 8) - (dc_state_r >>> i_loop.dc_shift);
+  assign dc_state_nxt = dc_state_r + (PHASE_DC_W'(dc_step) <<< 8) - (dc_state_r >>> dc_shift_r);
   assign dc_level = dc_state_r[PHASE_DC_W-1:8];
 
   always_comb begin
@@ -204,7 +247,18 @@ module wk_phase_lane
     end
   end
 
-  assign settle_nxt = (settle_r == COUNT_MAX) ? COUNT_MAX : settle_r + 1'b1;
+  assign settle_nxt   = (settle_r == COUNT_MAX) ? COUNT_MAX : settle_r + 1'b1;
+
+  // Move the pole towards 1 as the base grows, to hold the blocker's phase lead at low tones
+  assign dc_shift_sum = (PHASE_DC_SHIFT_W + 1)'(i_loop.dc_shift) + (PHASE_DC_SHIFT_W + 1)'(scale);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      dc_shift_r <= '0;
+    end else begin
+      dc_shift_r <= dc_shift_sum[PHASE_DC_SHIFT_W] ? '1 : dc_shift_sum[PHASE_DC_SHIFT_W-1:0];
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -230,22 +284,34 @@ module wk_phase_lane
   assign value_q = LOCK_W'($signed(filter_q_r[PHASE_FILTER_W-1:PHASE_FILTER_FRAC]));
   assign amp_min = $signed({{(LOCK_W - PHASE_AMP_W) {1'b0}}, i_loop.amp});
 
+  // Lock is gained only while F is clear of its clamp edges, inside which it always lies in TRACK
+  assign freq_clear = (freq != low_r) && (freq != high_r);
+
   // Compare Qv and -Qv separately so that no absolute value sits before the compare
   assign lock_good = (value_i > 0) && ((value_q <<< 3) < value_i) && (-(value_q <<< 3) < value_i) &&
-      (value_i >= amp_min);
+      (value_i >= amp_min) && freq_clear;
   assign lock_bad = (value_i <= 0) || ((value_q <<< 2) >= value_i) ||
       (-(value_q <<< 2) >= value_i) || ((value_i <<< 1) < amp_min);
 
+  // Scale the lock counts with the base
+  assign scale = count_scale(base_r);
+
   // Compare the next count with the lock counts a cycle ahead, because the lock bit feeds the
-  // enable of every loop register. The counts change only while the feature is disabled, when
-  // the tracker is idle, so a compare against the value of the previous cycle is exact.
+  // enable of every loop register, and hold the scaled counts in registers of their own. The
+  // counts change only while the feature is disabled, when the tracker is idle, and the base only
+  // at a seed, after which I stays 0 for three edges and lock cannot be good, so the compare is
+  // exact in every cycle in which its result is used.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      lock_limit_r   <= '0;
+      unlock_limit_r <= '0;
       lock_reach_r   <= 1'b0;
       unlock_reach_r <= 1'b0;
     end else begin
-      lock_reach_r   <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, i_loop.lock_count};
-      unlock_reach_r <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, i_loop.unlock_count};
+      lock_limit_r   <= PHASE_LOCK_W'(i_loop.lock_count) << scale;
+      unlock_limit_r <= PHASE_LOCK_W'(i_loop.unlock_count) << scale;
+      lock_reach_r   <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, lock_limit_r};
+      unlock_reach_r <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, unlock_limit_r};
     end
   end
 
@@ -267,7 +333,7 @@ module wk_phase_lane
     if ((lock_nxt != lock_r) || (state_r != TRACK_RUN)) begin
       count_nxt = '0;
     end else if ((lock_good && !lock_r) || (lock_bad && lock_r)) begin
-      count_nxt = (count_r == COUNT_MAX) ? COUNT_MAX : count_r + 1'b1;
+      count_nxt = (count_r == LOCK_MAX) ? LOCK_MAX : count_r + 1'b1;
     end else if (lock_r && (count_r != '0)) begin
       count_nxt = count_r - 1'b1;
     end else begin
@@ -300,49 +366,74 @@ module wk_phase_lane
     end
   end
 
-  // Issue in the slot, a seed while one is owed and the lead otherwise
-  assign o_seed_pending = (state_r == TRACK_SEED) && !seed_sent_r;
-  assign seed_issue = i_slot && o_seed_pending;
+  // Issue in the slot, the range and then the seed while they are owed, and the lead otherwise
+  assign o_seed_pending = (state_r == TRACK_SEED) && (issue_r != ISSUE_DONE);
+  assign issue = i_slot && o_seed_pending;
+  assign range_issue = issue && (issue_r == ISSUE_RANGE);
+  assign seed_issue = issue && (issue_r == ISSUE_SEED);
 
-  // A restart at the issue edge wins over the issue, so that the new bin gets its own seed
-  assign seed_sent_nxt = load ? 1'b0 : (seed_sent_r || seed_issue);
+  // A restart at the issue edge wins over the issue, so that the new bin gets its own range and seed
+  always_comb begin
+    issue_nxt = issue_r;
+    if (load) begin
+      issue_nxt = ISSUE_RANGE;
+    end else if (range_issue) begin
+      issue_nxt = ISSUE_SEED;
+    end else if (seed_issue) begin
+      issue_nxt = ISSUE_DONE;
+    end
+  end
 
-  // Take a seed still owed to this run, at the edge that writes its product
-  assign seed_take = seed_pipe_r[TAKE_EDGES-1] && run_on;
-  assign seed_high = {1'b0, i_product} + {{(PHASE_W - PHASE_RANGE_W + 1) {1'b0}}, i_loop.range};
+  // Shift the range so that the seed's product shift leaves RANGE * RECIP(R) >> log2 N. RANGE
+  // changes only while the tracker is idle, so the operand is formed once, at the start.
+  assign range_shift = PHASE_SHIFT_W'(PHASE_PRODUCT_SHIFT) - PHASE_SHIFT_W'(i_block_log);
+  assign o_seed_operand = (issue_r == ISSUE_RANGE) ? range_operand_r : phase_t'(word_r);
+
+  // Take a range or a seed still owed to this run, at the edge after the one that writes its product
+  assign range_take = range_pipe_r[TAKE_EDGES-1] && run_on;
+  assign seed_take = i_rst_n && seed_pipe_r[TAKE_EDGES-1] && run_on;
+  assign seed_high = {1'b0, i_product} + {1'b0, range_r};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r     <= TRACK_IDLE;
-      seed_sent_r <= 1'b0;
-      seed_pipe_r <= '0;
-      lead_pipe_r <= '0;
-      bin_r       <= '0;
-      word_r      <= '0;
-      ratio_r     <= '0;
-      base_r      <= '0;
-      low_r       <= '0;
-      high_r      <= '0;
-      lead_r      <= '0;
-      lock_r      <= 1'b0;
-      count_r     <= '0;
-      request_r   <= 1'b0;
+      state_r         <= TRACK_IDLE;
+      issue_r         <= ISSUE_RANGE;
+      range_pipe_r    <= '0;
+      seed_pipe_r     <= '0;
+      lead_pipe_r     <= '0;
+      bin_r           <= '0;
+      word_r          <= '0;
+      ratio_r         <= '0;
+      range_operand_r <= '0;
+      range_r         <= '0;
+      base_r          <= '0;
+      low_r           <= '0;
+      high_r          <= '0;
+      lead_r          <= '0;
+      lock_r          <= 1'b0;
+      count_r         <= '0;
+      request_r       <= 1'b0;
     end else begin
-      state_r     <= state_nxt;
-      seed_sent_r <= seed_sent_nxt;
-      seed_pipe_r <= {seed_pipe_r[TAKE_EDGES-2:0], seed_issue} & {TAKE_EDGES{run_on}};
-      lead_pipe_r <= {lead_pipe_r[TAKE_EDGES-2:0], i_slot && !seed_issue};
-      lock_r      <= lock_nxt;
-      count_r     <= count_nxt;
-      request_r   <= request_nxt;
+      state_r      <= state_nxt;
+      issue_r      <= issue_nxt;
+      range_pipe_r <= {range_pipe_r[TAKE_EDGES-2:0], range_issue} & {TAKE_EDGES{run_on}};
+      seed_pipe_r  <= {seed_pipe_r[TAKE_EDGES-2:0], seed_issue} & {TAKE_EDGES{run_on}};
+      lead_pipe_r  <= {lead_pipe_r[TAKE_EDGES-2:0], i_slot && !issue};
+      lock_r       <= lock_nxt;
+      count_r      <= count_nxt;
+      request_r    <= request_nxt;
       if (load) begin
-        bin_r   <= i_best_bin;
-        word_r  <= i_best_word;
-        ratio_r <= i_ratio;
+        bin_r           <= i_best_bin;
+        word_r          <= i_best_word;
+        ratio_r         <= i_ratio;
+        range_operand_r <= phase_t'(i_loop.range) << range_shift;
+      end
+      if (range_take) begin
+        range_r <= i_product;
       end
       if (seed_take) begin
         base_r <= leading_zeros(i_product);
-        low_r  <= (i_product > PHASE_W'(i_loop.range)) ? i_product - PHASE_W'(i_loop.range) : '0;
+        low_r  <= (i_product > range_r) ? i_product - range_r : '0;
         high_r <= seed_high[PHASE_W] ? '1 : seed_high[PHASE_W-1:0];
       end
       if (lead_pipe_r[TAKE_EDGES-1]) begin
@@ -358,8 +449,8 @@ module wk_phase_lane
   assign prop_shift = limit_shift(
       (PHASE_SHIFT_W + 2)'(base_r) + (PHASE_SHIFT_W + 2)'(i_loop.kp_offset)
   );
-  assign int_shift = limit_shift(
-      (PHASE_SHIFT_W + 2)'({base_r, 1'b0}) + (PHASE_SHIFT_W + 2)'(i_loop.ki_offset)
+  assign int_shift = limit_int_shift(
+      (PHASE_INT_SHIFT_W + 1)'({base_r, 1'b0}) + (PHASE_INT_SHIFT_W + 1)'(i_loop.ki_offset)
   );
 
   // Look up COS and SIN by quadrant
@@ -413,25 +504,32 @@ module wk_phase_lane
 
   // Scale the error for both gains
   assign error_gain = $signed({error_r, {GAIN_SHIFT{1'b0}}});
-  assign int_step = error_gain >>> int_shift;
-  assign freq_sum = $signed({{(SUM_W - PHASE_W) {1'b0}}, freq_r}) + SUM_W'(int_step);
+  assign error_int = $signed({error_r, {INT_GAIN_SHIFT{1'b0}}});
+  assign int_step = error_int >>> int_shift;
+  assign freq_sum = $signed({{(SUM_W - INTEG_W) {1'b0}}, freq_r}) + SUM_W'(int_step);
 
-  // Clamp F to the seed's range
+  // Clamp F to the seed's range, keeping the integrator's fraction inside it
+  assign freq_low = {low_r, FRAC_ZERO};
+  assign freq_high = {high_r, FRAC_ONES};
+
   always_comb begin
-    if (freq_sum < $signed({{(SUM_W - PHASE_W) {1'b0}}, low_r})) begin
-      freq_nxt = low_r;
-    end else if (freq_sum > $signed({{(SUM_W - PHASE_W) {1'b0}}, high_r})) begin
-      freq_nxt = high_r;
+    if (freq_sum < $signed({{(SUM_W - INTEG_W) {1'b0}}, freq_low})) begin
+      freq_nxt = freq_low;
+    end else if (freq_sum > $signed({{(SUM_W - INTEG_W) {1'b0}}, freq_high})) begin
+      freq_nxt = freq_high;
     end else begin
-      freq_nxt = freq_sum[PHASE_W-1:0];
+      freq_nxt = freq_sum[INTEG_W-1:0];
     end
   end
 
-  assign loop_clear = (state_nxt != TRACK_RUN) || seed_take;
-  assign loop_run   = (state_r == TRACK_RUN) && (state_nxt == TRACK_RUN);
+  assign freq = freq_r[INTEG_W-1-:PHASE_W];
+
+  // Clear the loop in reset, outside TRACK and at a seed
+  assign loop_clear = !i_rst_n || (state_nxt != TRACK_RUN) || seed_take;
+  assign loop_run = (state_r == TRACK_RUN) && (state_nxt == TRACK_RUN);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (loop_clear) begin
       cos_r      <= '0;
       sin_r      <= '0;
       mix_i_r    <= '0;
@@ -445,24 +543,7 @@ module wk_phase_lane
       error_in_r <= '0;
       error_r    <= '0;
       prop_r     <= '0;
-      freq_r     <= '0;
-      step_r     <= '0;
-      theta_r    <= '0;
-    end else if (loop_clear) begin
-      cos_r      <= '0;
-      sin_r      <= '0;
-      mix_i_r    <= '0;
-      mix_q_r    <= '0;
-      filter_i_r <= '0;
-      filter_q_r <= '0;
-      norm_r     <= '0;
-      neg_q_r    <= '0;
-      zero_r     <= 1'b0;
-      lead_bit_r <= '0;
-      error_in_r <= '0;
-      error_r    <= '0;
-      prop_r     <= '0;
-      freq_r     <= seed_take ? i_product : '0;
+      freq_r     <= seed_take ? {i_product, FRAC_ZERO} : '0;
       step_r     <= '0;
       theta_r    <= '0;
     end else if (loop_run) begin
@@ -480,7 +561,7 @@ module wk_phase_lane
       error_r    <= zero_r ? '0 : error_norm;
       prop_r     <= PHASE_W'(error_gain >>> prop_shift);
       freq_r     <= freq_nxt;
-      step_r     <= freq_r + prop_r;
+      step_r     <= freq + prop_r;
       theta_r    <= theta_r + step_r;
     end
   end
@@ -491,7 +572,6 @@ module wk_phase_lane
   assign in_window = window_top < i_width;
   assign request_nxt = lock_nxt && (value_i >= amp_min) && in_window;
 
-  assign o_seed_word = word_r;
   assign o_seed_ratio = ratio_r;
   assign o_request = request_r;
   assign o_gained = lock_nxt && !lock_r;
@@ -500,7 +580,7 @@ module wk_phase_lane
   always_comb begin
     o_status         = '0;
     o_status.amp     = 32'(value_i);
-    o_status.freq    = freq_r;
+    o_status.freq    = freq;
     o_status.bin     = bin_r;
     o_status.seeding = state_r == TRACK_SEED;
     o_status.settled = settled;
@@ -589,13 +669,19 @@ module wk_phase_lane
   // F stays within the seed's range in TRACK
   a_freq_range :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != TRACK_RUN) ||
-      ((freq_r >= low_r) && (freq_r <= high_r)))
+      ((freq >= low_r) && (freq <= high_r)))
   else $error("F outside its range");
 
-  // At most one seed is owed to the run
+  // At most one range or seed is owed to the run, and the range is taken before the seed
   a_seed_single :
-  assert property (@(posedge i_clk) !i_rst_n || ((seed_pipe_r & (seed_pipe_r - 1'b1)) == '0))
-  else $error("two seeds in flight");
+  assert property (@(posedge i_clk) !i_rst_n || (((seed_pipe_r & (seed_pipe_r - 1'b1)) == '0) &&
+      ((range_pipe_r & (range_pipe_r - 1'b1)) == '0)))
+  else $error("two ranges or seeds in flight");
+
+  a_range_first :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      ((range_pipe_r & (seed_pipe_r | (seed_pipe_r - 1'b1))) == '0) || (seed_pipe_r == '0))
+  else $error("seed in flight ahead of its range");
 `endif
 
 endmodule

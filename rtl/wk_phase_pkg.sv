@@ -10,9 +10,11 @@ package wk_phase_pkg;
   localparam int PHASE_FILTER_W = 32;
   localparam int PHASE_ERROR_W = 16;
   localparam int PHASE_SHIFT_W = 5;
+  localparam int PHASE_INT_SHIFT_W = 6;
   localparam int PHASE_DC_SHIFT_W = 4;
-  localparam int PHASE_RANGE_W = 28;
+  localparam int PHASE_RANGE_W = 16;
   localparam int PHASE_COUNT_W = 16;
+  localparam int PHASE_LOCK_W = 24;
   localparam int PHASE_AMP_W = 16;
   localparam int PHASE_LEAD_W = 8;
   localparam int PHASE_WIDTH_W = 8;
@@ -29,9 +31,18 @@ package wk_phase_pkg;
   // tracker takes the product at the edge after that
   localparam int PHASE_MUL_LATENCY = 4;
 
-  // Fraction bits of the filters and of the error
+  // Right shift of the multiplier's product for a range or a seed
+  localparam int PHASE_PRODUCT_SHIFT = 16;
+
+  // Fraction bits of the filters, the error and the integrator
   localparam int PHASE_FILTER_FRAC = 10;
   localparam int PHASE_ERROR_FRAC = 14;
+  localparam int PHASE_FREQ_FRAC = 8;
+
+  // Largest integral shift, and the base and the largest step of the lock count scale
+  localparam int PHASE_INT_SHIFT_MAX = 39;
+  localparam int PHASE_SCALE_BASE = 6;
+  localparam int PHASE_SCALE_MAX = 8;
 
   // Phase region offsets
   localparam logic [11:0] REG_PHASE_CTRL = 12'h000;
@@ -51,7 +62,7 @@ package wk_phase_pkg;
   localparam logic [PHASE_SHIFT_W-1:0] PHASE_LPO_RESET = 5'd3;
   localparam logic [PHASE_SHIFT_W-1:0] PHASE_KPO_RESET = 5'd6;
   localparam logic [PHASE_SHIFT_W-1:0] PHASE_KIO_RESET = 5'd11;
-  localparam logic [PHASE_RANGE_W-1:0] PHASE_RANGE_RESET = 28'd4194304;
+  localparam logic [PHASE_RANGE_W-1:0] PHASE_RANGE_RESET = 16'd256;
   localparam logic [PHASE_AMP_W-1:0] PHASE_AMP_RESET = 16'd1024;
   localparam logic [PHASE_COUNT_W-1:0] PHASE_SETTLE_RESET = 16'd2048;
   localparam logic [PHASE_COUNT_W-1:0] PHASE_LOCKN_RESET = 16'd1024;
@@ -87,6 +98,13 @@ package wk_phase_pkg;
     TRACK_SEED = 2'd1,
     TRACK_RUN  = 2'd2
   } track_state_e;
+
+  // Multiplier issues owed at a seed
+  typedef enum logic [1:0] {
+    ISSUE_RANGE = 2'd0,
+    ISSUE_SEED  = 2'd1,
+    ISSUE_DONE  = 2'd2
+  } seed_issue_e;
 
   // State of one tracker as the registers show it
   typedef struct packed {
