@@ -27,11 +27,6 @@ module wk_cordic
 
   localparam int LOW_W = DATA_W / 2;
   localparam int HIGH_W = DATA_W - LOW_W;
-  localparam int TURN_COPIES = 4;
-  localparam int TURN_X_LOW = 0;
-  localparam int TURN_X_HIGH = 1;
-  localparam int TURN_Y_LOW = 2;
-  localparam int TURN_Y_HIGH = 3;
 
   typedef logic signed [DATA_W-1:0] data_t;
 
@@ -72,26 +67,33 @@ module wk_cordic
   };
 
   // Valid and tag delay
-  logic  [CORDIC_LATENCY-1:0]                  valid_r;
-  logic  [CORDIC_LATENCY-1:0][       ID_W-1:0] id_r;
+  logic  [CORDIC_LATENCY-1:0]           valid_r;
+  logic  [CORDIC_LATENCY-1:0][ID_W-1:0] id_r;
 
   // Octant fold
-  logic  [     RESIDUE_W : 0]                  residue;
-  logic                                        use_sine_nxt;
-  logic                                        negate_nxt;
+  logic  [     RESIDUE_W : 0]           residue;
+  logic                                 use_sine_nxt;
+  logic                                 negate_nxt;
 
-  // Rotation stages, entry 0 after the fold
-  data_t [      ITERATIONS:0]                  x_r;
-  data_t [      ITERATIONS:0]                  y_r;
-  data_t [    ITERATIONS-2:0]                  z_r;
-  logic  [    ITERATIONS-1:0][TURN_COPIES-1:0] turn_r;
-  logic  [      ITERATIONS:0]                  use_sine_r;
-  logic  [      ITERATIONS:0]                  negate_r;
+  // Angle stages, one rotation ahead of the vector. Entry k holds angle k
+  // and the direction of rotation k.
+  data_t [    ITERATIONS-2:1]           z_r;
+  logic  [    ITERATIONS-1:1]           turn_r;
+
+  // Vector stages, entry 0 after the fold. The cross terms and the carry
+  // hold the stage's direction already.
+  data_t [      ITERATIONS:0]           x_r;
+  data_t [      ITERATIONS:0]           y_r;
+  data_t [    ITERATIONS-1:0]           x_cross_r;
+  data_t [    ITERATIONS-1:0]           y_cross_r;
+  logic  [    ITERATIONS-1:0]           carry_r;
+  logic  [      ITERATIONS:0]           use_sine_r;
+  logic  [      ITERATIONS:0]           negate_r;
 
   // Output stage
-  data_t                                       picked;
-  data_t                                       rounded;
-  coef_t                                       coef_r;
+  data_t                                picked;
+  data_t                                rounded;
+  coef_t                                coef_r;
 
   // Delay valid and tag
   always_ff @(posedge i_clk) begin
@@ -120,32 +122,45 @@ module wk_cordic
     negate_nxt   = (octant == 3'd2) || (octant == 3'd3) || (octant == 3'd4) || (octant == 3'd5);
   end
 
+  // Take the first rotation of the angle at the fold. The folded angle is
+  // never negative and the first arc is an eighth of a turn, so the angle
+  // after it is the residue less an eighth, and the next direction is up
+  // only at exactly an eighth. The first rotation of the vector is always up.
   always_ff @(posedge i_clk) begin
+    z_r[1]        <= (DATA_W'(residue) - (DATA_W'(1) <<< RESIDUE_W)) <<< ANGLE_GUARD;
+    turn_r[1]     <= residue[RESIDUE_W];
     x_r[0]        <= X_START;
     y_r[0]        <= '0;
-    z_r[0]        <= DATA_W'(residue) <<< ANGLE_GUARD;
-    turn_r[0]     <= '1;
+    x_cross_r[0]  <= X_START;
+    y_cross_r[0]  <= '1;
+    carry_r[0]    <= 1'b1;
     use_sine_r[0] <= use_sine_nxt;
     negate_r[0]   <= negate_nxt;
   end
 
-  // Rotate one step per stage. The direction comes from four copies of the
-  // angle's sign, one per half of each adder, to split its fan-out.
+  // Step the angle and take the next direction from it
+  for (genvar step = 1; step < ITERATIONS - 1; step++) begin : g_angle
+    data_t z_next;
+    assign z_next = (z_r[step] >= 0) ? z_r[step] - ARC[step] : z_r[step] + ARC[step];
+
+    always_ff @(posedge i_clk) begin
+      turn_r[step+1] <= z_next >= 0;
+    end
+
+    // The angle after the last direction is not needed
+    if (step < ITERATIONS - 2) begin : g_keep
+      always_ff @(posedge i_clk) begin
+        z_r[step+1] <= z_next;
+      end
+    end
+  end
+
+  // Rotate one step per stage
   for (genvar stage = 0; stage < ITERATIONS; stage++) begin : g_stage
     data_t x_shift;
     data_t y_shift;
-    data_t x_operand;
-    data_t y_operand;
-    assign x_shift = x_r[stage] >>> stage;
-    assign y_shift = y_r[stage] >>> stage;
-    assign x_operand = {
-      y_shift[DATA_W-1:LOW_W] ^ {HIGH_W{turn_r[stage][TURN_X_HIGH]}},
-      y_shift[LOW_W-1:0] ^ {LOW_W{turn_r[stage][TURN_X_LOW]}}
-    };
-    assign y_operand = {
-      x_shift[DATA_W-1:LOW_W] ^ {HIGH_W{!turn_r[stage][TURN_Y_HIGH]}},
-      x_shift[LOW_W-1:0] ^ {LOW_W{!turn_r[stage][TURN_Y_LOW]}}
-    };
+    assign x_shift = x_cross_r[stage] >>> stage;
+    assign y_shift = y_cross_r[stage] >>> stage;
 
     // Add each half on its own and pick the upper sum by the lower carry. A
     // single carry chain over the whole word was the slowest path of the design.
@@ -155,36 +170,34 @@ module wk_cordic
     logic [HIGH_W-1:0] x_high_plain;
     logic [HIGH_W-1:0] y_high_carry;
     logic [HIGH_W-1:0] y_high_plain;
-    assign x_low = {1'b0, x_r[stage][LOW_W-1:0]} + {1'b0, x_operand[LOW_W-1:0]} +
-        (LOW_W + 1)'(turn_r[stage][TURN_X_LOW]);
-    assign y_low = {1'b0, y_r[stage][LOW_W-1:0]} + {1'b0, y_operand[LOW_W-1:0]} +
-        (LOW_W + 1)'(!turn_r[stage][TURN_Y_LOW]);
-    assign x_high_plain = x_r[stage][DATA_W-1:LOW_W] + x_operand[DATA_W-1:LOW_W];
-    assign x_high_carry = x_r[stage][DATA_W-1:LOW_W] + x_operand[DATA_W-1:LOW_W] + HIGH_W'(1);
-    assign y_high_plain = y_r[stage][DATA_W-1:LOW_W] + y_operand[DATA_W-1:LOW_W];
-    assign y_high_carry = y_r[stage][DATA_W-1:LOW_W] + y_operand[DATA_W-1:LOW_W] + HIGH_W'(1);
+    data_t x_sum;
+    data_t y_sum;
+    assign x_low = {1'b0, x_r[stage][LOW_W-1:0]} + {1'b0, y_shift[LOW_W-1:0]} +
+        (LOW_W + 1)'(carry_r[stage]);
+    assign y_low = {1'b0, y_r[stage][LOW_W-1:0]} + {1'b0, x_shift[LOW_W-1:0]} +
+        (LOW_W + 1)'(!carry_r[stage]);
+    assign x_high_plain = x_r[stage][DATA_W-1:LOW_W] + y_shift[DATA_W-1:LOW_W];
+    assign x_high_carry = x_r[stage][DATA_W-1:LOW_W] + y_shift[DATA_W-1:LOW_W] + HIGH_W'(1);
+    assign y_high_plain = y_r[stage][DATA_W-1:LOW_W] + x_shift[DATA_W-1:LOW_W];
+    assign y_high_carry = y_r[stage][DATA_W-1:LOW_W] + x_shift[DATA_W-1:LOW_W] + HIGH_W'(1);
+    assign x_sum = {x_low[LOW_W] ? x_high_carry : x_high_plain, x_low[LOW_W-1:0]};
+    assign y_sum = {y_low[LOW_W] ? y_high_carry : y_high_plain, y_low[LOW_W-1:0]};
 
     always_ff @(posedge i_clk) begin
-      x_r[stage+1] <= {x_low[LOW_W] ? x_high_carry : x_high_plain, x_low[LOW_W-1:0]};
-      y_r[stage+1] <= {y_low[LOW_W] ? y_high_carry : y_high_plain, y_low[LOW_W-1:0]};
+      x_r[stage+1] <= x_sum;
+      y_r[stage+1] <= y_sum;
       use_sine_r[stage+1] <= use_sine_r[stage];
       negate_r[stage+1] <= negate_r[stage];
     end
 
-    // Step the angle and take the next stage's direction from it
-    if (stage < ITERATIONS - 1) begin : g_angle
-      data_t z_next;
-      assign z_next = (z_r[stage] >= 0) ? z_r[stage] - ARC[stage] : z_r[stage] + ARC[stage];
-
+    // Apply the next direction to the cross terms after the sum, where it
+    // arrives long before the sum does. Taken at the adders' inputs, its
+    // fan-out of 68 started the slowest path of the unit.
+    if (stage < ITERATIONS - 1) begin : g_next
       always_ff @(posedge i_clk) begin
-        turn_r[stage+1] <= {TURN_COPIES{z_next >= 0}};
-      end
-
-      // The angle after the last direction is not needed
-      if (stage < ITERATIONS - 2) begin : g_keep
-        always_ff @(posedge i_clk) begin
-          z_r[stage+1] <= z_next;
-        end
+        x_cross_r[stage+1] <= x_sum ^ {DATA_W{!turn_r[stage+1]}};
+        y_cross_r[stage+1] <= y_sum ^ {DATA_W{turn_r[stage+1]}};
+        carry_r[stage+1]   <= turn_r[stage+1];
       end
     end
   end
@@ -221,6 +234,20 @@ module wk_cordic
   a_coef_range :
   assert property (@(posedge i_clk) !i_rst_n || !o_valid ||
       ((o_coef <= coef_t'(2 <<< COEF_FRAC)) && (o_coef >= -coef_t'(2 <<< COEF_FRAC))));
+
+  // Each direction follows the sign of its angle
+  for (genvar step = 1; step < ITERATIONS - 1; step++) begin : g_check_turn
+    a_turn_sign :
+    assert property (@(posedge i_clk) !i_rst_n || turn_r[step] == (z_r[step] >= 0));
+  end
+
+  // The cross terms are the vector with the stage's direction applied
+  for (genvar stage = 1; stage < ITERATIONS; stage++) begin : g_check_cross
+    a_cross_terms :
+    assert property (@(posedge i_clk) !i_rst_n ||
+        (x_cross_r[stage] == (x_r[stage] ^ {DATA_W{!carry_r[stage]}})) &&
+        (y_cross_r[stage] == (y_r[stage] ^ {DATA_W{carry_r[stage]}})));
+  end
 `endif
 
 endmodule
