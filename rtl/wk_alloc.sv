@@ -24,6 +24,8 @@ module wk_alloc
     output logic                           o_busy,
     output budget_t                        o_grant_sum,
     output budget_t                        o_budget,
+    output budget_t                        o_pass_budget,
+    output budget_t                        o_demand_sum,
     output logic                           o_scaled,
     output logic      [ALLOC_CYCLES_W-1:0] o_cycles
 );
@@ -48,6 +50,19 @@ module wk_alloc
   localparam int BIT_W = $clog2(LAMBDA_W);
   localparam int FILL_SHIFT = LAMBDA_FRAC_W;
   localparam int SCALE_SHIFT = SCALE_FRAC_W;
+  localparam int DEMAND_INDEX_W = $clog2(NUM_DOMAINS + 1);
+  localparam int DEMAND_ACC_W = POWER_W + DOMAIN_W;
+
+  // Domains with cores, each of DOMAIN_SIZE cores
+  function automatic logic [NUM_DOMAINS-1:0] filled_domains();
+    logic [NUM_DOMAINS-1:0] filled;
+    for (int domain = 0; domain < NUM_DOMAINS; domain++) begin
+      filled[domain] = domain_cores(domain, NUM_CORES) != 0;
+    end
+    return filled;
+  endfunction
+
+  localparam logic [NUM_DOMAINS-1:0] DOMAIN_FILLED = filled_domains();
 
   typedef enum logic [3:0] {
     ST_IDLE,
@@ -92,6 +107,13 @@ module wk_alloc
   logic    [   NUM_DOMAINS-1:0][DOMAIN_SUM_W-1:0] dom_sum_r;
   level_t  [   NUM_DOMAINS-1:0]                   dom_target_r;
   logic    [   NUM_DOMAINS-1:0]                   dom_found_r;
+
+  // Demand sum, one domain a cycle
+  logic    [DEMAND_INDEX_W-1:0]                   demand_index_r;
+  logic                                           demand_step;
+  logic                                           demand_term_valid_r;
+  power_t                                         demand_term_r;
+  logic    [  DEMAND_ACC_W-1:0]                   demand_acc_r;
 
   // Lane and tree signals
   logic    [     NUM_CORES-1:0][       ACC_W-1:0] leaf;
@@ -138,9 +160,17 @@ module wk_alloc
     end
   end
 
+  // Hold the budget of the pass from reset, since the sharing unit reads it
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      budget_r <= '0;
+    end else if (capture) begin
+      budget_r <= i_budget;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (capture) begin
-      budget_r  <= i_budget;
       quantum_r <= i_quantum;
       for (int level = 0; level < NUM_LEVELS; level++) begin
         power_r[level] <= i_vf[level].power;
@@ -193,6 +223,37 @@ module wk_alloc
         .o_excess    (lane_excess[core]),
         .o_held      (lane_held[core])
     );
+  end
+
+  // Sum the demands one domain a cycle from the demand step on, which ends
+  // long before the search does. A domain with cores holds DOMAIN_SIZE of
+  // them, so the sum of the domain demands is shifted once at the end.
+  assign demand_step = (demand_index_r != DEMAND_INDEX_W'(NUM_DOMAINS));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      demand_index_r      <= DEMAND_INDEX_W'(NUM_DOMAINS);
+      demand_term_valid_r <= 1'b0;
+    end else begin
+      demand_term_valid_r <= demand_step && (state_r != ST_DEMAND);
+      if (state_r == ST_DEMAND) begin
+        demand_index_r <= '0;
+      end else if (demand_step) begin
+        demand_index_r <= demand_index_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (demand_step) begin
+      demand_term_r <= DOMAIN_FILLED[demand_index_r[DOMAIN_W-1:0]] ?
+          power_r[dom_req_r[demand_index_r[DOMAIN_W-1:0]]] : '0;
+    end
+    if (state_r == ST_DEMAND) begin
+      demand_acc_r <= '0;
+    end else if (demand_term_valid_r) begin
+      demand_acc_r <= demand_acc_r + DEMAND_ACC_W'(demand_term_r);
+    end
   end
 
   // Sum every lane in the shared tree
@@ -399,6 +460,7 @@ module wk_alloc
       o_done           <= 1'b0;
       o_grant_sum      <= '0;
       o_budget         <= '0;
+      o_demand_sum     <= '0;
       o_scaled         <= 1'b0;
       o_cycles         <= '0;
     end else begin
@@ -415,6 +477,7 @@ module wk_alloc
         o_done           <= 1'b1;
         o_grant_sum      <= grant_sum_r;
         o_budget         <= budget_r;
+        o_demand_sum     <= BUDGET_W'(demand_acc_r) << TAP_LEVEL;
         o_scaled         <= scaled_r;
         o_cycles         <= cycles_r + 1'b1;
       end
@@ -422,6 +485,7 @@ module wk_alloc
   end
 
   assign o_busy = (state_r != ST_IDLE);
+  assign o_pass_budget = budget_r;
 
   // Assertions in one-expression form, so that the proof reads them too.
   // They are kept out of synthesis but not out of the proof, which defines
@@ -454,6 +518,7 @@ module wk_alloc
   lane_values_t             min_values;
   lane_values_t             lane_values;
   lane_values_t             boosted_values;
+  lane_values_t             demand_values;
 
   // Sum in the pairing of the adder tree, so that the proof compares like with like
   function automatic logic [SUM_W-1:0] tree_total(input lane_values_t values);
@@ -476,6 +541,7 @@ module wk_alloc
       min_values[core]     = ACC_W'(lane_min[core]);
       lane_values[core]    = ACC_W'(lane_grant[core]);
       boosted_values[core] = ACC_W'(lane_grant[core]) + (ack_r[core] ? ACC_W'(quantum_r) : '0);
+      demand_values[core]  = ACC_W'(demand[core]);
       lane_wide |= lane_grant[core][POWER_W];
       demand_wide |= (ACC_W'(lane_min[core]) + ACC_W'(lane_excess[core])) > ACC_W'(power_t'('1));
     end
@@ -546,6 +612,17 @@ module wk_alloc
   a_grant_total :
   assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_TARGET && state_r != ST_FINISH) ||
       (SUM_W'(grant_sum_r) == lane_total));
+
+  // The demand sum is complete before the results are registered, and is the sum of the lanes'
+  // demands. The proof leaves it out, because its induction does not carry the running sum.
+`ifndef FORMAL
+  a_demand_done :
+  assert property (@(posedge i_clk) !i_rst_n || (state_r != ST_FINISH) ||
+      (!demand_step && !demand_term_valid_r &&
+       ((SUM_W'(demand_acc_r) << TAP_LEVEL) == tree_total(
+      demand_values
+  ))));
+`endif
 
   // Handshake
   always_ff @(posedge i_clk) begin

@@ -18,7 +18,12 @@ module wk_cap
     input budget_t  i_ceiling,
     input cap_cfg_t i_cfg,
 
+    // Share of the platform budget, registered in the sharing unit
+    input budget_t i_share,
+    input logic    i_share_enable,
+
     output budget_t                     o_budget,
+    output budget_t                     o_local_budget,
     output logic                        o_done,
     output binding_e                    o_binding,
     output logic                        o_limit_event,
@@ -59,6 +64,9 @@ module wk_cap
   logic     [      GAIN_W-1:0]              mul_b;
   logic     [            39:0]              product;
 
+  budget_t                                  local_budget;
+  binding_e                                 local_binding;
+  logic                                     share_below;
   budget_t                                  budget;
   binding_e                                 binding;
   binding_e                                 binding_r;
@@ -188,46 +196,77 @@ module wk_cap
 
   // ------------------------------------------------------------------
   // Form the budget from registered values only, as a two-level tree. Ties
-  // go to the ceiling and then to the lower-numbered limiter.
+  // go to the ceiling and then to the lower-numbered limiter. The share is
+  // compared with every term in the first level, and the tree's own selects
+  // pick the compare that matches the local budget, so the share adds a mux
+  // rather than a third compare level.
 
   always_comb begin
     budget_t  left;
     binding_e left_binding;
+    logic     left_share;
     budget_t  right;
     binding_e right_binding;
+    logic     right_share;
     logic     right_valid;
     budget_t  emergency;
+    logic     emergency_share;
 
     left         = i_ceiling;
     left_binding = BIND_CEILING;
+    left_share   = i_share < i_ceiling;
     if (counted[0] && (outputs[0] < i_ceiling)) begin
       left         = outputs[0];
       left_binding = BIND_SHORT;
+      left_share   = i_share < outputs[0];
     end
 
     right_valid   = counted[1] || counted[2];
     right         = outputs[1];
     right_binding = BIND_LONG;
+    right_share   = i_share < outputs[1];
     if (!counted[1] || (counted[2] && (outputs[2] < outputs[1]))) begin
       right         = outputs[2];
       right_binding = BIND_CURRENT;
+      right_share   = i_share < outputs[2];
     end
 
-    emergency = (i_cfg.emergency < i_ceiling) ? i_cfg.emergency : i_ceiling;
+    if (i_cfg.emergency < i_ceiling) begin
+      emergency       = i_cfg.emergency;
+      emergency_share = i_share < i_cfg.emergency;
+    end else begin
+      emergency       = i_ceiling;
+      emergency_share = i_share < i_ceiling;
+    end
 
     if (i_trip) begin
-      budget  = emergency;
-      binding = BIND_THERMAL;
+      local_budget  = emergency;
+      local_binding = BIND_THERMAL;
+      share_below   = emergency_share;
     end else if (right_valid && (right < left)) begin
-      budget  = right;
-      binding = right_binding;
+      local_budget  = right;
+      local_binding = right_binding;
+      share_below   = right_share;
     end else begin
-      budget  = left;
-      binding = left_binding;
+      local_budget  = left;
+      local_binding = left_binding;
+      share_below   = left_share;
     end
   end
 
-  assign o_budget = budget;
+  // Cap the local budget with the share while sharing is enabled
+  always_comb begin
+    if (i_share_enable && share_below) begin
+      budget  = i_share;
+      binding = BIND_SHARE;
+    end else begin
+      budget  = local_budget;
+      binding = local_binding;
+    end
+  end
+
+  assign o_budget       = budget;
+  assign o_local_budget = local_budget;
 
   // Register the binding input and mark its changes
   always_ff @(posedge i_clk) begin
@@ -257,6 +296,27 @@ module wk_cap
   a_budget_ceiling :
   assert property (p_budget_ceiling);
 
+  // The share caps the budget while sharing is enabled, and leaves it alone otherwise
+  property p_budget_share;
+    @(posedge i_clk) disable iff (!i_rst_n) i_share_enable |-> (budget <= i_share) && (budget <= local_budget);
+  endproperty
+  a_budget_share :
+  assert property (p_budget_share);
+
+  property p_budget_local;
+    @(posedge i_clk) disable iff (!i_rst_n) !i_share_enable |-> (budget == local_budget) && (binding == local_binding);
+  endproperty
+  a_budget_local :
+  assert property (p_budget_local);
+
+  // The share binds only while enabled and below the local budget
+  property p_share_binding;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (binding == BIND_SHARE) == (i_share_enable && (i_share < local_budget));
+  endproperty
+  a_share_binding :
+  assert property (p_share_binding);
+
   // No counted limiter is below the budget outside a trip
   property p_budget_lowest;
     @(posedge i_clk) disable iff (!i_rst_n) !i_trip |-> (
@@ -269,7 +329,7 @@ module wk_cap
 
   // A trip holds the emergency level
   property p_trip_emergency;
-    @(posedge i_clk) disable iff (!i_rst_n) i_trip |-> (budget <= i_cfg.emergency) && (binding == BIND_THERMAL);
+    @(posedge i_clk) disable iff (!i_rst_n) i_trip |-> (local_budget <= i_cfg.emergency) && (local_binding == BIND_THERMAL);
   endproperty
   a_trip_emergency :
   assert property (p_trip_emergency);

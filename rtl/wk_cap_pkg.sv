@@ -15,7 +15,8 @@ package wk_cap_pkg;
     BIND_SHORT   = 3'd1,
     BIND_LONG    = 3'd2,
     BIND_CURRENT = 3'd3,
-    BIND_THERMAL = 3'd4
+    BIND_THERMAL = 3'd4,
+    BIND_SHARE   = 3'd5
   } binding_e;
 
   // Settings of one limiter
