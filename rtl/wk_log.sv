@@ -36,8 +36,11 @@ module wk_log
 
   localparam int PTR_W = $clog2(LOG_DEPTH);
   localparam logic [COUNT_W-1:0] FULL = COUNT_W'(LOG_DEPTH);
+  localparam int TIME_W = 32;
+  localparam int TIME_LSB = LOG_ENTRY_W - TIME_W;
 
   // Holding registers
+  logic       [     TIME_W-1:0]       time_late_r;
   logic       [NUM_SOURCES-1:0]       hold_valid_r;
   log_event_t [NUM_SOURCES-1:0]       hold_event_r;
   logic       [NUM_SOURCES-1:0][31:0] hold_time_r;
@@ -128,12 +131,25 @@ module wk_log
     end
   end
 
+  // Keep the time one cycle late in a register of its own. Every holding
+  // register loads this copy rather than the timestamp counter, whose carry
+  // chain then drives no capture, and the head adds the cycle back. The reset
+  // value is the cycle before the first one, so an event at the first edge
+  // reads time 0.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      time_late_r <= '1;
+    end else begin
+      time_late_r <= i_time;
+    end
+  end
+
   // Hold event data without reset, qualified by the valid bits
   always_ff @(posedge i_clk) begin
     for (int source = 0; source < NUM_SOURCES; source++) begin
       if (hold_load[source]) begin
         hold_event_r[source] <= i_event[source];
-        hold_time_r[source]  <= i_time;
+        hold_time_r[source]  <= time_late_r;
       end
     end
   end
@@ -216,7 +232,8 @@ module wk_log
     end
   end
 
-  assign o_head  = head_r;
+  // Give the head its time back the cycle that the late copy lost
+  assign o_head  = {head_r[LOG_ENTRY_W-1:TIME_LSB] + TIME_W'(1), head_r[TIME_LSB-1:0]};
   assign o_count = count_r;
 
   // ------------------------------------------------------------------
@@ -308,6 +325,13 @@ module wk_log
   endproperty
   a_pointer_range :
   assert property (p_pointer_range);
+
+  // The time counts one a cycle, so the late copy is always one behind it
+  property p_time_late;
+    @(posedge i_clk) disable iff (!i_rst_n) time_late_r + TIME_W'(1) == i_time;
+  endproperty
+  a_time_late :
+  assert property (p_time_late);
 `endif
 
 endmodule

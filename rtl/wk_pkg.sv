@@ -122,6 +122,7 @@ package wk_pkg;
   localparam logic [3:0] REGION_LOG = 4'hA;
   localparam logic [3:0] REGION_LDO = 4'hB;
   localparam logic [3:0] REGION_PHASE = 4'hC;
+  localparam logic [3:0] REGION_SHARE = 4'hD;
 
   // Global region offsets
   localparam logic [11:0] REG_ID = 12'h000;
@@ -136,7 +137,7 @@ package wk_pkg;
 
   // Release in BUILD[31:24]
   localparam logic [3:0] RELEASE_MAJOR = 4'd1;
-  localparam logic [3:0] RELEASE_MINOR = 4'd2;
+  localparam logic [3:0] RELEASE_MINOR = 4'd3;
 
   // Sense region offsets
   localparam int SENSE_SITE_STRIDE = 32;
@@ -196,7 +197,9 @@ package wk_pkg;
   localparam int IRQ_NO_SNAPSHOT = 10;
   localparam int IRQ_LDO_FAULT = 11;
   localparam int IRQ_PHASE_LOST = 12;
-  localparam int IRQ_W = 13;
+  localparam int IRQ_SHARE_CONTACT = 13;
+  localparam int IRQ_SHARE_FLOOR = 14;
+  localparam int IRQ_W = 15;
 
   // Event log entry types
   typedef enum logic [EVENT_TYPE_W-1:0] {
@@ -211,7 +214,8 @@ package wk_pkg;
     EVENT_LIMIT = 8'd8,
     EVENT_THERMAL = 8'd9,
     EVENT_LDO_FAULT = 8'd10,
-    EVENT_PHASE_LOCK = 8'd11
+    EVENT_PHASE_LOCK = 8'd11,
+    EVENT_SHARE = 8'd12
   } event_type_e;
 
   // Event offered to the log by one source

@@ -8,12 +8,15 @@ module wk_regs
   import wk_damp_pkg::*;
   import wk_ldo_pkg::*;
   import wk_phase_pkg::*;
+  import wk_share_pkg::*;
 #(
-    parameter  int NUM_CORES   = 32,
-    parameter  int NUM_SITES   = 8,
-    parameter  int NUM_BINS    = 8,
-    localparam int NUM_ENTRIES = NUM_SITES * NUM_BINS,
-    localparam int BIN_W       = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1
+    parameter  int     NUM_CORES         = 32,
+    parameter  int     NUM_SITES         = 8,
+    parameter  int     NUM_BINS          = 8,
+    parameter  int     NUM_SOCKETS       = 8,
+    parameter  share_t SHARE_FLOOR_RESET = share_t'(1000),
+    localparam int     NUM_ENTRIES       = NUM_SITES * NUM_BINS,
+    localparam int     BIN_W             = (NUM_BINS > 1) ? $clog2(NUM_BINS) : 1
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -152,7 +155,28 @@ module wk_regs
     input  logic                          i_phase_lost,
     input  logic                          i_phase_event_valid,
     input  log_event_t                    i_phase_event,
-    output logic                          o_phase_event_ready
+    output logic                          o_phase_event_ready,
+
+    // Budget sharing
+    input  socket_t                                i_socket_id,
+    input  socket_t                                i_socket_count,
+    input  logic                                   i_share_strap,
+    output logic                                   o_share_enable,
+    output logic                                   o_share_enable_reset,
+    output share_cfg_t                             o_share_cfg,
+    input  share_t                                 i_share,
+    input  share_t                                 i_share_hold,
+    input  share_t                                 i_share_demand,
+    input  share_member_status_t                   i_share_member_status,
+    input  share_coord_status_t                    i_share_coord_status,
+    input  share_counters_t                        i_share_counters,
+    input  share_entry_t         [NUM_SOCKETS-1:0] i_share_table,
+    input  logic                                   i_share_contact_lost,
+    input  logic                                   i_share_floor_mismatch,
+    input  logic                                   i_share_event_valid,
+    input  socket_t                                i_share_event_index,
+    input  logic                 [            2:0] i_share_event_kind,
+    output logic                                   o_share_event_ready
 );
 
   localparam int NUM_REGIONS = 16;
@@ -218,6 +242,7 @@ module wk_regs
   logic                                          log_irq;
   logic                                          log_drop_irq;
   logic                                          no_snapshot_irq;
+  log_event_t                                    share_event;
 
   // ------------------------------------------------------------------
   // APB timing
@@ -340,6 +365,8 @@ module wk_regs
   assign irq_set[IRQ_NO_SNAPSHOT] = no_snapshot_irq;
   assign irq_set[IRQ_LDO_FAULT] = i_ldo_fault_set;
   assign irq_set[IRQ_PHASE_LOST] = i_phase_lost;
+  assign irq_set[IRQ_SHARE_CONTACT] = i_share_contact_lost;
+  assign irq_set[IRQ_SHARE_FLOOR] = i_share_floor_mismatch;
 
   assign irq_clear = (region_write[REGION_GLOBAL] && global_sel_r == GLOBAL_IRQ_STATUS) ?
       i_pwdata[IRQ_W-1:0] : '0;
@@ -514,6 +541,9 @@ module wk_regs
       .i_phase_event_valid(i_phase_event_valid),
       .i_phase_event      (i_phase_event),
       .o_phase_event_ready(o_phase_event_ready),
+      .i_share_event_valid(i_share_event_valid),
+      .i_share_event      (share_event),
+      .o_share_event_ready(o_share_event_ready),
       .i_avg              (i_avg),
       .o_irq_log          (log_irq),
       .o_irq_drop         (log_drop_irq),
@@ -672,8 +702,45 @@ module wk_regs
       .i_status     (i_phase_status)
   );
 
-  // Reserve regions 0xD to 0xF
-  for (genvar region = 32'(REGION_PHASE) + 1; region < NUM_REGIONS; region++) begin : g_reserved
+  wk_regs_share #(
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .FLOOR_RESET(SHARE_FLOOR_RESET)
+  ) u_share (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_sel          (region_sel[REGION_SHARE]),
+      .i_offset       (addr_offset),
+      .i_wdata        (i_pwdata),
+      .i_write        (region_write[REGION_SHARE]),
+      .i_read         (region_read[REGION_SHARE]),
+      .o_mapped       (region_mapped[REGION_SHARE]),
+      .o_write_legal  (region_legal[REGION_SHARE]),
+      .o_rdata        (region_rdata[REGION_SHARE]),
+      .i_socket_id    (i_socket_id),
+      .i_socket_count (i_socket_count),
+      .i_share_strap  (i_share_strap),
+      .o_enable       (o_share_enable),
+      .o_enable_reset (o_share_enable_reset),
+      .o_cfg          (o_share_cfg),
+      .i_share        (i_share),
+      .i_hold         (i_share_hold),
+      .i_demand       (i_share_demand),
+      .i_member_status(i_share_member_status),
+      .i_coord_status (i_share_coord_status),
+      .i_counters     (i_share_counters),
+      .i_table        (i_share_table)
+  );
+
+  // Offer a sharing event to the log with its socket and kind
+  always_comb begin
+    share_event       = '0;
+    share_event.kind  = EVENT_SHARE;
+    share_event.index = EVENT_INDEX_W'(i_share_event_index);
+    share_event.data  = EVENT_DATA_W'(i_share_event_kind);
+  end
+
+  // Reserve regions 0xE and 0xF
+  for (genvar region = 32'(REGION_SHARE) + 1; region < NUM_REGIONS; region++) begin : g_reserved
     assign region_mapped[region] = 1'b0;
     assign region_legal[region]  = 1'b0;
     assign region_rdata[region]  = '0;
@@ -807,6 +874,30 @@ module wk_regs
   endproperty
   a_phase_locked_error :
   assert property (p_phase_locked_error);
+
+  // A sharing interrupt pulse sets its status bit at that edge
+  property p_share_contact_irq;
+    @(posedge i_clk) disable iff (!i_rst_n) i_share_contact_lost |=> irq_status_r[IRQ_SHARE_CONTACT];
+  endproperty
+  a_share_contact_irq :
+  assert property (p_share_contact_irq);
+
+  property p_share_floor_irq;
+    @(posedge i_clk) disable iff (!i_rst_n) i_share_floor_mismatch |=> irq_status_r[IRQ_SHARE_FLOOR];
+  endproperty
+  a_share_floor_irq :
+  assert property (p_share_floor_irq);
+
+  // A locked sharing setting write while sharing is enabled completes with an error
+  property p_share_locked_error;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_psel && !i_penable && i_pwrite && i_paddr[15:12] == REGION_SHARE &&
+       i_paddr[11:2] inside {REG_SHARE_FLOOR[11:2], REG_SHARE_EPOCH[11:2], REG_SHARE_TIMEOUT[11:2],
+                             REG_SHARE_RETRY[11:2], REG_SHARE_LOSS[11:2]} &&
+       o_share_enable) |=> (o_pready && o_pslverr);
+  endproperty
+  a_share_locked_error :
+  assert property (p_share_locked_error);
 
   // Nothing completes in the first cycle out of reset
   property p_idle_after_reset;

@@ -48,6 +48,11 @@ module wk_regs_log
     input  log_event_t i_phase_event,
     output logic       o_phase_event_ready,
 
+    // Sharing events, offered one at a time
+    input  logic       i_share_event_valid,
+    input  log_event_t i_share_event,
+    output logic       o_share_event_ready,
+
     // Bin averages for the snapshots
     input log_power_t [NUM_SITES*NUM_BINS-1:0] i_avg,
 
@@ -57,7 +62,7 @@ module wk_regs_log
     output logic o_irq_no_snapshot
 );
 
-  localparam int NUM_SOURCES = 3 * NUM_SITES + 22;
+  localparam int NUM_SOURCES = 3 * NUM_SITES + 23;
   localparam int SOURCE_ESCALATE = NUM_SITES;
   localparam int SOURCE_RES_SET = NUM_SITES + NUM_DOMAINS;
   localparam int SOURCE_RES_CLEAR = 2 * NUM_SITES + NUM_DOMAINS;
@@ -68,6 +73,7 @@ module wk_regs_log
   localparam int SOURCE_THERMAL = SOURCE_LIMIT + 1;
   localparam int SOURCE_LDO = SOURCE_THERMAL + 1;
   localparam int SOURCE_PHASE = SOURCE_LDO + 1;
+  localparam int SOURCE_SHARE = SOURCE_PHASE + 1;
 
   localparam int SITE_W = (NUM_SITES > 1) ? $clog2(NUM_SITES) : 1;
   localparam int WORDS = (NUM_BINS + 1) / 2;
@@ -230,12 +236,15 @@ module wk_regs_log
     event_data[SOURCE_LDO].index    = i_ldo_event_core;
     event_valid[SOURCE_PHASE]       = i_phase_event_valid && hold_ready[SOURCE_PHASE];
     event_data[SOURCE_PHASE]        = i_phase_event;
+    event_valid[SOURCE_SHARE]       = i_share_event_valid && hold_ready[SOURCE_SHARE];
+    event_data[SOURCE_SHARE]        = i_share_event;
   end
 
   // Offer the LDO unit its holding register only when a load cannot drop, so the
   // unit keeps the core pending until this edge takes it
   assign o_ldo_event_ready = hold_ready[SOURCE_LDO];
   assign o_phase_event_ready = hold_ready[SOURCE_PHASE];
+  assign o_share_event_ready = hold_ready[SOURCE_SHARE];
 
   // ------------------------------------------------------------------
   // Log and snapshot slots
@@ -428,6 +437,29 @@ module wk_regs_log
   endproperty
   a_phase_kind :
   assert property (p_phase_kind);
+
+  // A sharing event is never dropped at its holding register, and enters it as offered
+  property p_share_no_drop;
+    @(posedge i_clk) disable iff (!i_rst_n) !u_log.hold_drop[SOURCE_SHARE];
+  endproperty
+  a_share_no_drop :
+  assert property (p_share_no_drop);
+
+  property p_share_loaded;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_share_event_valid && o_share_event_ready) |=>
+      (u_log.hold_valid_r[SOURCE_SHARE] && u_log.hold_event_r[SOURCE_SHARE] == $past(
+        i_share_event
+    ));
+  endproperty
+  a_share_loaded :
+  assert property (p_share_loaded);
+
+  // The sharing source offers only sharing events, the last source in the arbiter order
+  property p_share_kind;
+    @(posedge i_clk) disable iff (!i_rst_n) i_share_event_valid |-> i_share_event.kind == EVENT_SHARE;
+  endproperty
+  a_share_kind :
+  assert property (p_share_kind);
 
   // Keep each site's averages as they stood at its last set event
   log_power_t [NUM_SITES*NUM_BINS-1:0] set_avg_r;

@@ -20,6 +20,7 @@
 #define WK_PCU_REGION_LOG                0xA000u
 #define WK_PCU_REGION_LDO                0xB000u
 #define WK_PCU_REGION_PHASE              0xC000u
+#define WK_PCU_REGION_SHARE              0xD000u
 
 /* Global region */
 #define WK_PCU_ID                        0x0000u
@@ -33,13 +34,13 @@
 #define WK_PCU_BUILD_BINS_MASK           0x00FF0000u
 #define WK_PCU_BUILD_MINOR_SHIFT         24u
 #define WK_PCU_BUILD_MINOR_MASK          0x0F000000u
-#define WK_PCU_BUILD_MINOR_VALUE         2u
+#define WK_PCU_BUILD_MINOR_VALUE         3u
 #define WK_PCU_BUILD_MAJOR_SHIFT         28u
 #define WK_PCU_BUILD_MAJOR_MASK          0xF0000000u
 #define WK_PCU_BUILD_MAJOR_VALUE         1u
 #define WK_PCU_IRQ_STATUS                0x0008u
 #define WK_PCU_IRQ_ENABLE                0x000Cu
-#define WK_PCU_IRQ_MASK                  0x00001FFFu
+#define WK_PCU_IRQ_MASK                  0x00007FFFu
 #define WK_PCU_IRQ_SENSE_FAULT           (1u << 0)
 #define WK_PCU_IRQ_DVFS_FAULT            (1u << 1)
 #define WK_PCU_IRQ_DROOP_ESCALATE        (1u << 2)
@@ -53,6 +54,8 @@
 #define WK_PCU_IRQ_NO_SNAPSHOT           (1u << 10)
 #define WK_PCU_IRQ_LDO_FAULT             (1u << 11)
 #define WK_PCU_IRQ_PHASE_LOST            (1u << 12)
+#define WK_PCU_IRQ_SHARE_CONTACT         (1u << 13)
+#define WK_PCU_IRQ_SHARE_FLOOR           (1u << 14)
 #define WK_PCU_COMMIT                    0x0010u
 #define WK_PCU_COMMIT_SPECTRUM           (1u << 0)
 #define WK_PCU_COMMIT_LOOP               (1u << 1)
@@ -390,8 +393,8 @@
 #define WK_PCU_PHASE_LOOP_KIO_MASK       0x1F000000u
 #define WK_PCU_PHASE_LOOP_KIO_RESET      11u
 #define WK_PCU_PHASE_RANGE               0xC014u
-#define WK_PCU_PHASE_RANGE_MASK          0x0FFFFFFFu
-#define WK_PCU_PHASE_RANGE_RESET         4194304u
+#define WK_PCU_PHASE_RANGE_MASK          0x0000FFFFu
+#define WK_PCU_PHASE_RANGE_RESET         256u
 #define WK_PCU_PHASE_AMP                 0xC018u
 #define WK_PCU_PHASE_AMP_MASK            0x0000FFFFu
 #define WK_PCU_PHASE_AMP_RESET           1024u
@@ -416,6 +419,93 @@
 #define WK_PCU_PHASE_FREQ(s)             (0xC104u + WK_PCU_PHASE_SITE_STRIDE * (s))
 #define WK_PCU_PHASE_AMP_I(s)            (0xC108u + WK_PCU_PHASE_SITE_STRIDE * (s))
 
+/* Sharing region, and the coordinator's entry of socket s */
+#define WK_PCU_SHARE_CTRL                0xD000u
+#define WK_PCU_SHARE_CTRL_ENABLE         (1u << 0)
+#define WK_PCU_SHARE_PLATFORM            0xD004u
+#define WK_PCU_SHARE_PLATFORM_MASK       0x01FFFFFFu
+#define WK_PCU_SHARE_FLOOR               0xD008u
+#define WK_PCU_SHARE_VALUE_MASK          0x003FFFFFu
+#define WK_PCU_SHARE_WEIGHT              0xD00Cu
+#define WK_PCU_SHARE_WEIGHT_MASK         0x000000FFu
+#define WK_PCU_SHARE_WEIGHT_RESET        1u
+#define WK_PCU_SHARE_EPOCH               0xD010u
+#define WK_PCU_SHARE_EPOCH_MASK          0x000000FFu
+#define WK_PCU_SHARE_EPOCH_RESET         8u
+#define WK_PCU_SHARE_TIMEOUT             0xD014u
+#define WK_PCU_SHARE_TIMEOUT_MASK        0x0000003Fu
+#define WK_PCU_SHARE_TIMEOUT_RESET       16u
+#define WK_PCU_SHARE_RETRY               0xD018u
+#define WK_PCU_SHARE_RETRY_MASK          0x000000FFu
+#define WK_PCU_SHARE_RETRY_RESET         4u
+#define WK_PCU_SHARE_LOSS                0xD01Cu
+#define WK_PCU_SHARE_LOSS_MASK           0x000000FFu
+#define WK_PCU_SHARE_LOSS_RESET          12u
+#define WK_PCU_SHARE_STRAPS              0xD020u
+#define WK_PCU_SHARE_STRAPS_ID_SHIFT     0u
+#define WK_PCU_SHARE_STRAPS_ID_MASK      0x0000000Fu
+#define WK_PCU_SHARE_STRAPS_COUNT_SHIFT  4u
+#define WK_PCU_SHARE_STRAPS_COUNT_MASK   0x000000F0u
+#define WK_PCU_SHARE_STRAPS_STRAP        (1u << 8)
+#define WK_PCU_SHARE_STRAPS_ERROR        (1u << 9)
+#define WK_PCU_SHARE_STRAPS_SOCKETS_SHIFT 16u
+#define WK_PCU_SHARE_STRAPS_SOCKETS_MASK 0x000F0000u
+#define WK_PCU_SHARE_S                   0xD024u
+#define WK_PCU_SHARE_H                   0xD028u
+#define WK_PCU_SHARE_D                   0xD02Cu
+#define WK_PCU_SHARE_MEMBER              0xD030u
+#define WK_PCU_SHARE_MEMBER_STATE_SHIFT  0u
+#define WK_PCU_SHARE_MEMBER_STATE_MASK   0x00000003u
+#define WK_PCU_SHARE_MEMBER_SEQ_SHIFT    4u
+#define WK_PCU_SHARE_MEMBER_SEQ_MASK     0x000000F0u
+#define WK_PCU_SHARE_MEMBER_ACK          (1u << 8)
+#define WK_PCU_SHARE_MEMBER_WAITING      (1u << 9)
+#define WK_PCU_SHARE_MEMBER_NONE         0u
+#define WK_PCU_SHARE_MEMBER_CONTACT      1u
+#define WK_PCU_SHARE_MEMBER_LOST         2u
+#define WK_PCU_SHARE_COORD               0xD034u
+#define WK_PCU_SHARE_COORD_START_QUIET   (1u << 0)
+#define WK_PCU_SHARE_COORD_MISMATCH      (1u << 1)
+#define WK_PCU_SHARE_COORD_EPOCHS_SHIFT  16u
+#define WK_PCU_SHARE_COORD_EPOCHS_MASK   0xFFFF0000u
+#define WK_PCU_SHARE_SUM                 0xD038u
+#define WK_PCU_SHARE_HELD_P              0xD03Cu
+#define WK_PCU_SHARE_TX_FRAMES           0xD040u
+#define WK_PCU_SHARE_RX_FRAMES           0xD044u
+#define WK_PCU_SHARE_DROP_CRC            0xD048u
+#define WK_PCU_SHARE_DROP_SHORT          0xD04Cu
+#define WK_PCU_SHARE_DROP_TYPE           0xD050u
+#define WK_PCU_SHARE_DROP_DEST           0xD054u
+#define WK_PCU_SHARE_DROP_SRC            0xD058u
+#define WK_PCU_SHARE_COUNTER_MASK        0x0000FFFFu
+#define WK_PCU_SHARE_SOCKET_STRIDE       32u
+#define WK_PCU_SOCK_C(s)                 (0xD100u + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_TARGET(s)            (0xD104u + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_PENDING(s)           (0xD108u + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_REPORT_H(s)          (0xD10Cu + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_REPORT_D(s)          (0xD110u + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_REPORT_F(s)          (0xD114u + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_STATE(s)             (0xD118u + WK_PCU_SHARE_SOCKET_STRIDE * (s))
+#define WK_PCU_SOCK_STATE_CONTACT_SHIFT  0u
+#define WK_PCU_SOCK_STATE_CONTACT_MASK   0x00000003u
+#define WK_PCU_SOCK_STATE_PENDING        (1u << 2)
+#define WK_PCU_SOCK_STATE_HELD           (1u << 3)
+#define WK_PCU_SOCK_STATE_SEQ_SHIFT      4u
+#define WK_PCU_SOCK_STATE_SEQ_MASK       0x000000F0u
+#define WK_PCU_SOCK_STATE_UNANSWERED_SHIFT 8u
+#define WK_PCU_SOCK_STATE_UNANSWERED_MASK 0x00000F00u
+#define WK_PCU_SOCK_STATE_WEIGHT_SHIFT   12u
+#define WK_PCU_SOCK_STATE_WEIGHT_MASK    0x000FF000u
+#define WK_PCU_SOCK_STATE_REPORT_SEQ_SHIFT 20u
+#define WK_PCU_SOCK_STATE_REPORT_SEQ_MASK 0x00F00000u
+#define WK_PCU_SOCK_STATE_REPORT_ACK     (1u << 24)
+#define WK_PCU_SOCK_STATE_REPORT_SEEN    (1u << 25)
+#define WK_PCU_SOCK_STATE_MISMATCH       (1u << 26)
+#define WK_PCU_SOCK_START                0u
+#define WK_PCU_SOCK_CONTACT              1u
+#define WK_PCU_SOCK_QUIET                2u
+#define WK_PCU_SOCK_OUT                  3u
+
 /* Event log entry, LOG_DATA_LO fields */
 #define WK_PCU_LOG_ENTRY_DATA_SHIFT      0u
 #define WK_PCU_LOG_ENTRY_DATA_MASK       0x0000FFFFu
@@ -427,6 +517,7 @@
 #define WK_PCU_LOG_ENTRY_NO_SNAPSHOT     (1u << 8)
 #define WK_PCU_LOG_ENTRY_PHASE_BIN_MASK  0x000000FFu
 #define WK_PCU_LOG_ENTRY_PHASE_GAINED    (1u << 8)
+#define WK_PCU_LOG_ENTRY_SHARE_KIND_MASK 0x00000007u
 
 /* Event log entry types */
 #define WK_PCU_EVENT_NONE                0u
@@ -441,6 +532,14 @@
 #define WK_PCU_EVENT_THERMAL             9u
 #define WK_PCU_EVENT_LDO_FAULT           10u
 #define WK_PCU_EVENT_PHASE_LOCK          11u
+#define WK_PCU_EVENT_SHARE               12u
+
+/* Kinds of a SHARE entry */
+#define WK_PCU_SHARE_EVENT_MEMBER_LOST   1u
+#define WK_PCU_SHARE_EVENT_MEMBER_REGAINED 2u
+#define WK_PCU_SHARE_EVENT_SOCKET_LEFT   3u
+#define WK_PCU_SHARE_EVENT_SOCKET_RECLAIMED 4u
+#define WK_PCU_SHARE_EVENT_FLOOR_MISMATCH 5u
 
 /* DVFS fault causes */
 #define WK_PCU_CAUSE_NONE                0u
