@@ -5,6 +5,7 @@ wk_cap_pkg.sv
 wk_damp_pkg.sv
 wk_ldo_pkg.sv
 wk_phase_pkg.sv
+wk_share_pkg.sv
 models/fakeram7_128x64.sv
 models/fakeram7_256x32.sv
 wk_sync.sv
@@ -47,6 +48,12 @@ wk_phase_table.sv
 wk_phase_recip.sv
 wk_phase_lane.sv
 wk_phase.sv
+wk_share_rx.sv
+wk_share_tx.sv
+wk_share_member.sv
+wk_share_fill.sv
+wk_share_coord.sv
+wk_share.sv
 wk_regs_sense.sv
 wk_regs_droop.sv
 wk_regs_spectrum.sv
@@ -61,5 +68,6 @@ wk_snapshot.sv
 wk_regs_ldo.sv
 wk_regs_phase.sv
 wk_regs_log.sv
+wk_regs_share.sv
 wk_regs.sv
 wk_pcu.sv

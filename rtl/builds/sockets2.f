@@ -1,0 +1,2 @@
+-F ../wk_pcu.f
+-GNUM_SOCKETS=2
