@@ -119,6 +119,81 @@ inline bool wait_phase_lock(Context& ctx, uint32_t sites, uint64_t max_cycles, s
   return false;
 }
 
+// Lock band of a tracker seeded at `seed`, in Hz: |F - f| < 2**(30 - KPS) + 2**28 / LT
+inline double phase_lock_band_hz(const PhaseLoop& loop, uint32_t seed) {
+  int base = 31;
+  for (int bit = 31; bit >= 0; --bit) {
+    if ((seed >> bit) & 1u) {
+      base = 31 - bit;
+      break;
+    }
+  }
+  const int kp_shift = std::min(base + static_cast<int>(loop.kpo), 31);
+  const int count_scale = std::min(std::max(base - 6, 0), 8);
+  const double lock_cycles = std::max(1.0, std::ldexp(static_cast<double>(loop.lock_count), count_scale));
+  const double band = std::ldexp(1.0, 30 - kp_shift) + std::ldexp(1.0, 28) / lock_cycles;
+  return band * kClockHz / kTurn;
+}
+
+// Every lock seen at a poll, judged against the tone. A lock is false when F lies
+// outside the lock band at the first poll that reads it locked.
+class FalseLockJudge {
+ public:
+  struct Site {
+    uint64_t locks = 0;   // polls that saw LOCKED rise
+    uint64_t losses = 0;  // polls that saw LOCKED fall
+    uint64_t polls = 0;   // polls that read LOCKED
+    uint64_t false_locks = 0;
+    double worst_hz = 0.0;     // F from the tone over every locked poll
+    double at_lock_hz = 0.0;   // F at the first poll of the first lock
+    int64_t first_false = -1;  // DUT cycle of the first false lock
+    double first_false_hz = 0.0;
+    bool was_locked = false;
+  };
+
+  FalseLockJudge(double tone_hz, double band_hz) : tone_hz_(tone_hz), band_hz_(band_hz), sites_(kNumSites) {}
+
+  double tone_hz() const { return tone_hz_; }
+  double band_hz() const { return band_hz_; }
+  const Site& site(int s) const { return sites_[s]; }
+
+  void judge(int s, const PhaseStatus& status, int64_t cycle) {
+    Site& site = sites_[s];
+    if (status.locked != site.was_locked) ++(status.locked ? site.locks : site.losses);
+    if (status.locked) {
+      const double distance = std::fabs(status.freq_hz() - tone_hz_);
+      ++site.polls;
+      site.worst_hz = std::max(site.worst_hz, distance);
+      if (!site.was_locked) {
+        if (site.locks == 1) site.at_lock_hz = status.freq_hz();
+        if (distance >= band_hz_ && site.false_locks++ == 0) {
+          site.first_false = cycle;
+          site.first_false_hz = status.freq_hz();
+        }
+      }
+    }
+    site.was_locked = status.locked;
+  }
+
+  // Read PHASE_STATE and PHASE_FREQ of every site in `sites` until `cycles` have passed
+  void poll(Context& ctx, uint32_t sites, uint64_t cycles) {
+    const uint64_t end = ctx.cycle() + cycles;
+    while (ctx.cycle() < end) {
+      for (int s = 0; s < kNumSites; ++s) {
+        if (!((sites >> s) & 1u)) continue;
+        PhaseStatus status = decode_phase_state(ctx.read(WK_PCU_PHASE_STATE(s)));
+        status.freq = ctx.read(WK_PCU_PHASE_FREQ(s));
+        judge(s, status, ctx.dut_cycle());
+      }
+    }
+  }
+
+ private:
+  double tone_hz_;
+  double band_hz_;
+  std::vector<Site> sites_;
+};
+
 // Seed F0 that a tracker forms from a bin word at ratio R
 inline uint32_t phase_seed_of(uint32_t word, int decim) {
   const uint64_t recip = ((1ull << 24) + static_cast<uint64_t>(decim) / 2) / static_cast<uint64_t>(decim);

@@ -82,6 +82,54 @@ void expect_phase_entries(Context& ctx, const PhaseTally& tally, uint32_t sites,
   }
 }
 
+// Lost events as the model raises and issues them: the edge each site's event became pending, and the
+// order in which the lowest pending site left for the log
+struct LostOrder {
+  bool active = false;
+  uint32_t pending = 0;
+  std::vector<int64_t> pending_edge = std::vector<int64_t>(kNumSites, -1);
+  std::vector<int> issued;
+
+  void edge(Context& ctx) {
+    if (!active) return;
+    const PhaseRef& phase = ctx.model.phase();
+    const uint32_t now = phase.pending_lost();
+    for (int s = 0; s < kNumSites; ++s)
+      if (((now & ~pending) >> s) & 1u && pending_edge[s] < 0) pending_edge[s] = ctx.dut_cycle();
+    pending = now;
+    const auto& event = phase.event();
+    if (event && (event->data & WK_PCU_LOG_ENTRY_PHASE_GAINED) == 0) issued.push_back(event->site);
+  }
+};
+
+// Lost entries one per site, in the order the model issued them, which pending edge and site order decide
+void expect_model_order(Context& ctx, const PhaseTally& tally, const LostOrder& order, const char* what) {
+  std::vector<int> by_edge;
+  std::string edges;
+  for (int s = 0; s < kNumSites; ++s) {
+    if (order.pending_edge[s] < 0) continue;
+    by_edge.push_back(s);
+    edges += " " + std::to_string(s) + "@" + std::to_string(order.pending_edge[s]);
+  }
+  std::stable_sort(by_edge.begin(), by_edge.end(),
+                   [&](int a, int b) { return order.pending_edge[a] < order.pending_edge[b]; });
+  std::string issued;
+  for (int s : order.issued) issued += " " + std::to_string(s);
+  ctx.info("%s: lost events pending at site@edge:%s; model issue order:%s", what, edges.c_str(), issued.c_str());
+  if (by_edge != order.issued)
+    ctx.info("%s: the holding register was full across two pending edges, so a lower site overtook", what);
+
+  std::vector<int> sorted = order.issued;
+  std::sort(sorted.begin(), sorted.end());
+  std::vector<int> every;
+  for (int s = 0; s < kNumSites; ++s) every.push_back(s);
+  ctx.check(sorted == every, "%s: the model did not issue one lost event per site", what);
+
+  std::vector<int> seen;
+  for (const LogEntry& e : tally.phase) seen.push_back(e.index);
+  ctx.check(seen == order.issued, "%s: sites not logged once each in the model's pending order", what);
+}
+
 uint32_t log_drop(Context& ctx) { return ctx.read(WK_PCU_LOG_DROP) & 0xFFFF; }
 
 bool irq_lost(Context& ctx) { return (ctx.read(WK_PCU_IRQ_STATUS) & WK_PCU_IRQ_PHASE_LOST) != 0; }
@@ -119,9 +167,10 @@ bool lock_draining(Context& ctx, uint32_t sites, uint64_t max_cycles, PhaseTally
 }  // namespace
 
 WK_SCENARIO(phase_events,
-            "every site gains lock, then loses it at one edge by a global disable and again by sensor faults at "
-            "one edge, while strays and the sensor faults keep the arbiter busy: one PHASE_LOCK entry per site and "
-            "event with its bin and gained bit, lost entries in site order, PHASE_LOST set",
+            "every site gains lock, then loses it at one edge by a global disable and again by sensor faults that "
+            "start in one cycle, while strays and the sensor faults keep the arbiter busy: one PHASE_LOCK entry per "
+            "site and event with its bin and gained bit, lost entries in site order or in the model's pending "
+            "order, PHASE_LOST set",
             6000000) {
   const uint32_t sites = all_sites();
   PhaseBench bench;
@@ -171,7 +220,7 @@ WK_SCENARIO(phase_events,
       ctx.expect_read(static_cast<uint16_t>(WK_PCU_PHASE_STATE(s)), 0, WK_PCU_PHASE_STATE_LOCKED, what);
   }
 
-  // Lock again, then every site sticks in the same cycle and enters fault at one edge
+  // Lock again, then every site sticks in the same cycle; a site whose codes already repeated enters fault earlier
   {
     const char* what = "lock regained";
     PhaseTally tally;
@@ -182,6 +231,8 @@ WK_SCENARIO(phase_events,
     tally.phase.insert(tally.phase.end(), rest.phase.begin(), rest.phase.end());
     expect_phase_entries(ctx, tally, sites, true, false, what);
   }
+  LostOrder lost;
+  ctx.after_edge.push_back([&](const PortSample&) { lost.edge(ctx); });
   {
     const char* what = "sensor faults";
     const uint32_t drops = log_drop(ctx);
@@ -192,11 +243,14 @@ WK_SCENARIO(phase_events,
       bench.sensors.stuck_from[s] = from;
       bench.sensors.stuck_to[s] = from + kStuckLimit + 16;
     }
+    lost.active = true;
     ctx.step(kStuckLimit + 6 * kNumSites + 60);
     ctx.check(irq_lost(ctx), "%s: PHASE_LOST not set", what);
     ctx.check(ctx.read(WK_PCU_IRQ_STATUS) & WK_PCU_IRQ_SENSE_FAULT, "%s: SENSE_FAULT not set", what);
     const PhaseTally tally = drain(ctx);
-    expect_phase_entries(ctx, tally, sites, false, true, what);
+    lost.active = false;
+    expect_phase_entries(ctx, tally, sites, false, false, what);
+    expect_model_order(ctx, tally, lost, what);
     if (kNumSites > 1) ctx.check(tally.interleaved > 0, "%s: no other entry came between phase entries", what);
     ctx.info("%s: LOG_DROP rose by %u", what, log_drop(ctx) - drops);
   }

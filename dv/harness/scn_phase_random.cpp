@@ -46,7 +46,7 @@ PhaseLoop random_loop(std::mt19937_64& rng) {
       loop.unlock_count = pick(32, 1024);
       break;
     case 2:
-      loop.range = pick(1u << 18, 1u << 25);
+      loop.range = pick(64, 1024);
       loop.lock_count = pick(1, 64);
       loop.unlock_count = pick(1, 64);
       loop.settle = pick(0, 64);

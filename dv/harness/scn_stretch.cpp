@@ -78,7 +78,13 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
   AlignMeter meter(ctx, res.loop(), setup.spectrum.f_res);
   const bool have_phase = phase_mapped(ctx);
   ctx.check(have_phase, "the phase region is not mapped, so no prediction can be measured");
+  PhaseLoop loop_settings;
+  loop_settings.dcs = static_cast<uint32_t>(ctx.opt.get_int("dcs", loop_settings.dcs));
   if (have_phase) {
+    if (loop_settings.dcs != WK_PCU_PHASE_LOOP_DCS_RESET) {
+      ctx.info("stretch: DC shift %u in place of its reset value", loop_settings.dcs);
+      write_phase_loop(ctx, loop_settings);
+    }
     PhaseSetup phase;
     phase.sites = sites;
     phase.lead = static_cast<uint32_t>(std::max(0, static_cast<int>(lead) + lead_offset));
@@ -95,7 +101,11 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
     ctx.info("site %d flagged %lld cycles after detection was programmed", s,
              static_cast<long long>(flag_at[s] - res.detect_start));
 
-  // Lock, polled through PHASE_STATE
+  // Lock, polled through PHASE_STATE and PHASE_FREQ, every locked poll judged against the tone
+  const uint32_t seed = phase_seed_of(word_of(res.bin0_hz(), setup.spectrum.decim), setup.spectrum.decim);
+  FalseLockJudge judge(setup.spectrum.f_res, phase_lock_band_hz(loop_settings, seed));
+  ctx.info("false lock: F %.2f kHz or more from the tone when lock is gained, or windows off the minima",
+           judge.band_hz() / 1e3);
   bool locked = false;
   if (have_phase) {
     std::vector<int64_t> locked_at(kNumSites, -1);
@@ -104,8 +114,11 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
     while (ctx.cycle() < end) {
       bool all = true;
       for (int s = 0; s < kNumSites; ++s) {
+        PhaseStatus status = decode_phase_state(ctx.read(WK_PCU_PHASE_STATE(s)));
+        status.freq = ctx.read(WK_PCU_PHASE_FREQ(s));
+        judge.judge(s, status, ctx.dut_cycle());
         if (locked_at[s] >= 0) continue;
-        if (ctx.read(WK_PCU_PHASE_STATE(s)) & WK_PCU_PHASE_STATE_LOCKED) {
+        if (status.locked) {
           locked_at[s] = ctx.dut_cycle();
           flag_at[s] = res.flags.rose[s];
         } else {
@@ -116,7 +129,6 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
     }
     for (int s = 0; s < kNumSites; ++s) {
       const PhaseStatus status = read_phase(ctx, s);
-      const uint32_t seed = phase_seed_of(word_of(res.bin0_hz(), setup.spectrum.decim), setup.spectrum.decim);
       if (locked_at[s] < 0) {
         locked = false;
         ctx.check(false, "site %d not locked %llu cycles after its flag (state 0x%x, bin %d, F %.4f MHz, I %d)", s,
@@ -125,9 +137,10 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
         continue;
       }
       const int64_t lock_time = locked_at[s] - flag_at[s];
-      ctx.info("site %d: lock %lld cycles after the flag, seed bin %d (seed %.4f MHz), F %.4f MHz, I %d", s,
-               static_cast<long long>(lock_time), status.bin, seed * kClockHz / kTurn / 1e6, status.freq_hz() / 1e6,
-               status.amp_i);
+      ctx.info("site %d: lock %lld cycles after the flag, seed bin %d (seed %.4f MHz), F %.4f MHz at lock, "
+               "%.4f MHz now, I %d", s,
+               static_cast<long long>(lock_time), status.bin, seed * kClockHz / kTurn / 1e6,
+               judge.site(s).at_lock_hz / 1e6, status.freq_hz() / 1e6, status.amp_i);
       if (!report_only)
         ctx.check(lock_time <= static_cast<int64_t>(kLockFigure), "site %d locked %lld cycles after its flag, above %llu",
                   s, static_cast<long long>(lock_time), static_cast<unsigned long long>(kLockFigure));
@@ -137,9 +150,9 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
   // Predicted stretch after lock
   const uint64_t window = static_cast<uint64_t>(std::ceil(periods * meter.period()));
   if (locked) {
-    ctx.step(static_cast<uint64_t>(ctx.opt.get_int("after_lock", 1024)));
+    judge.poll(ctx, sites, static_cast<uint64_t>(ctx.opt.get_int("after_lock", 1024)));
     meter.start();
-    ctx.step(window);
+    judge.poll(ctx, sites, window);
     meter.stop();
     meter.print("predicted", domains);
     ctx.info("predicted: distance of the window centre from the minimum, cycles:count%s",
@@ -149,26 +162,35 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
   for (int d = 0; d < kNumDomains; ++d) predicted[d] = meter.figures(d);
 
   // Reactive stretch alone: trackers off, comparator 2 armed
+  const bool reactive = ctx.opt.get_int("reactive", 1) != 0;
   if (have_phase) disable_phase(ctx);
-  arm_reactive(ctx, res.loop(), res.bringup.table[setup.level].vid, trip);
-  ctx.step(1024);
-  meter.start();
-  ctx.step(window);
-  meter.stop();
-  disarm_reactive(ctx);
-  meter.print("reactive", domains);
-  ctx.info("reactive: distance of the window centre from the minimum, cycles:count%s",
-           meter.histogram_text(domains).c_str());
+  if (reactive) {
+    arm_reactive(ctx, res.loop(), res.bringup.table[setup.level].vid, trip);
+    ctx.step(1024);
+    meter.start();
+    ctx.step(window);
+    meter.stop();
+    disarm_reactive(ctx);
+    meter.print("reactive", domains);
+    ctx.info("reactive: distance of the window centre from the minimum, cycles:count%s",
+             meter.histogram_text(domains).c_str());
+  } else {
+    ctx.info("reactive: not measured in this run");
+  }
 
   // Side by side, and the alignment figure
   for (int d = 0; d < kNumDomains; ++d) {
     if (!((domains >> d) & 1u)) continue;
     const AlignMeter::Figures& p = predicted[d];
     const AlignMeter::Figures& r = meter.figures(d);
-    ctx.info("domain %d: minima covered %.1f%% predicted, %.1f%% reactive; centre within %.2f cycles %.1f%% "
-             "predicted, %.1f%% reactive",
-             d, 100.0 * p.coverage(), 100.0 * r.coverage(), meter.tolerance(), 100.0 * p.within_share(),
-             100.0 * r.within_share());
+    if (reactive)
+      ctx.info("domain %d: minima covered %.1f%% predicted, %.1f%% reactive; centre within %.2f cycles %.1f%% "
+               "predicted, %.1f%% reactive",
+               d, 100.0 * p.coverage(), 100.0 * r.coverage(), meter.tolerance(), 100.0 * p.within_share(),
+               100.0 * r.within_share());
+    else
+      ctx.info("domain %d: minima covered %.1f%% predicted; centre within %.2f cycles %.1f%% predicted", d,
+               100.0 * p.coverage(), meter.tolerance(), 100.0 * p.within_share());
     if (report_only || !locked) continue;
     ctx.check(p.periods >= periods / 2, "domain %d: only %llu minima judged", d,
               static_cast<unsigned long long>(p.periods));
@@ -178,5 +200,29 @@ WK_SCENARIO(stretch, "phase lock and stretch alignment with the supply minima at
               "domain %d: window centre within %.2f cycles of the minimum in %.1f%% of periods, below 95%%", d,
               meter.tolerance(), 100.0 * p.within_share());
   }
-  if (report_only) ctx.info("report only: the lock and alignment figures were not checked");
+
+  // False locks: F outside the lock band when lock is gained, or windows that miss the minima
+  for (int s = 0; s < kNumSites; ++s) {
+    const FalseLockJudge::Site& site = judge.site(s);
+    ctx.info("site %d: %llu lock(s), %llu loss(es), F at worst %.2f kHz from the tone over %llu locked polls", s,
+             static_cast<unsigned long long>(site.locks), static_cast<unsigned long long>(site.losses),
+             site.worst_hz / 1e3, static_cast<unsigned long long>(site.polls));
+    ctx.check(site.false_locks == 0,
+              "site %d: false lock, F %.4f MHz at lock at cycle %lld lies %.2f kHz from the %.4f MHz tone, outside the "
+              "lock band of %.2f kHz (%llu of %llu locks)",
+              s, site.first_false_hz / 1e6, static_cast<long long>(site.first_false),
+              std::fabs(site.first_false_hz - judge.tone_hz()) / 1e3, judge.tone_hz() / 1e6, judge.band_hz() / 1e3,
+              static_cast<unsigned long long>(site.false_locks), static_cast<unsigned long long>(site.locks));
+  }
+  if (lead_offset != 0) {
+    ctx.info("probe: the windows are moved off the minima on purpose, so they are not judged for false lock");
+  } else if (report_only && locked) {
+    for (int d = 0; d < kNumDomains; ++d) {
+      if (!((domains >> d) & 1u)) continue;
+      ctx.check(predicted[d].coverage() >= kCoverageFigure,
+                "domain %d: false lock, the stretch in force covers %.1f%% of the supply minima, below 95%%", d,
+                100.0 * predicted[d].coverage());
+    }
+  }
+  if (report_only) ctx.info("report only: the lock time and the centre figure were not checked");
 }

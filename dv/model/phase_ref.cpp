@@ -90,7 +90,7 @@ void PhaseRef::clear_loop(Tracker& t) {
   t.k2 = 0;
   t.q2 = t.e = t.p = 0;
   t.d = t.theta = 0;
-  t.f = 0;
+  t.fx = 0;
 }
 
 void PhaseRef::edge(const Inputs& in) {
@@ -123,20 +123,25 @@ void PhaseRef::edge(const Inputs& in) {
     const bool settled = t.n >= g.settle;
     const int64_t iv = t.iv();
     const int64_t qv = t.qv();
-    const bool good = iv > 0 && 8 * magnitude(qv) < iv && iv >= static_cast<int64_t>(g.amp);
+    const uint32_t f = t.freq();
+    const bool clear_of_edges = t.lo < static_cast<int64_t>(f) && static_cast<int64_t>(f) < t.hi;
+    const bool good = iv > 0 && 8 * magnitude(qv) < iv && iv >= static_cast<int64_t>(g.amp) && clear_of_edges;
     const bool bad = iv <= 0 || 4 * magnitude(qv) >= iv || 2 * iv < static_cast<int64_t>(g.amp);
     const int lps = std::min(t.k + g.lp_offset, 31);
     const int kps = std::min(t.k + g.kp_offset, 31);
-    const int kis = std::min(2 * t.k + g.ki_offset, 31);
+    const int kis = std::min(2 * t.k + g.ki_offset, 39);
+    const int count_scale = std::min(std::max(t.k - 6, 0), 8);
+    const uint64_t lock_cycles = static_cast<uint64_t>(g.lock_count) << count_scale;
+    const uint64_t unlock_cycles = static_cast<uint64_t>(g.unlock_count) << count_scale;
 
     // Next lock bit and its count
     bool lk_next = t.lk;
     if (!act || t.st != kTrack) {
       lk_next = false;
     } else if (!t.lk) {
-      if (good && t.c + 1 >= g.lock_count) lk_next = true;
+      if (good && uint64_t(t.c) + 1 >= lock_cycles) lk_next = true;
     } else {
-      if (bad && t.c + 1 >= g.unlock_count) lk_next = false;
+      if (bad && uint64_t(t.c) + 1 >= unlock_cycles) lk_next = false;
     }
     if (lk_next != t.lk || t.st != kTrack) {
       u.c = 0;
@@ -149,17 +154,21 @@ void PhaseRef::edge(const Inputs& in) {
     if (!t.lk && lk_next) gained |= 1u << s;
     if (t.lk && !lk_next) lost |= 1u << s;
 
-    // Multiplier slot: a seed, or else the lead
+    // Multiplier slot: the range, then the seed, or else the lead
     if (slot_ == s) {
       Issue issue;
       issue.site = s;
       issue.epoch = t.epoch;
-      if (t.st == kSeed && !t.si) {
-        issue.seed = true;
+      if (t.st == kSeed && t.si == 0) {
+        issue.kind = kRangeProduct;
+        issue.value = (static_cast<uint64_t>(g.range) * reciprocal(t.sr)) >> t.sn;
+        u.si = 1;
+      } else if (t.st == kSeed && t.si == 1) {
+        issue.kind = kSeedProduct;
         issue.value = (static_cast<uint64_t>(t.sw) * reciprocal(t.sr)) >> 16;
-        u.si = true;
+        u.si = 2;
       } else {
-        issue.value = (static_cast<uint64_t>(kDelay + g.lead) * t.f) & 0xFFFFFFFFu;
+        issue.value = (static_cast<uint64_t>(kDelay + g.lead) * f) & 0xFFFFFFFFu;
       }
       products_.push_back(issue);
     }
@@ -181,12 +190,14 @@ void PhaseRef::edge(const Inputs& in) {
       u.j = best;
       u.sw = words_[s * kNumBins + best];
       u.sr = in.ratio;
+      u.sn = in.block_log;
       u.st = kSeed;
-      u.si = false;
+      u.si = 0;
     }
     if (load || (t.st != kIdle && u.st == kIdle)) u.epoch = t.epoch + 1;
 
-    // DC blocker
+    // DC blocker, its shift growing with the base
+    u.ds = std::min(g.dc_shift + count_scale, 15);
     const int64_t x = in.sample[s];
     if (!act) {
       u.xp = x;
@@ -194,23 +205,25 @@ void PhaseRef::edge(const Inputs& in) {
       u.b = 0;
       u.n = 0;
     } else {
-      u.y = t.y + 256 * (x - t.xp) - floor_shift(t.y, g.dc_shift);
+      u.y = t.y + 256 * (x - t.xp) - floor_shift(t.y, t.ds);
       u.xp = x;
       u.b = std::clamp<int64_t>(floor_shift(t.y, 8), -2048, 2047);
-      u.n = std::min(t.n + 1, kCountMax);
+      u.n = std::min(t.n + 1, kSettleMax);
     }
 
     // Seed and lead products of this edge
     bool seeded = false;
     if (landing && landing->site == s) {
-      if (!landing->seed) {
+      if (landing->kind == kLeadProduct) {
         u.ld = static_cast<uint32_t>(landing->value);
-      } else if (landing->epoch == u.epoch && u.st == kSeed) {
+      } else if (landing->epoch == u.epoch && u.st == kSeed && landing->kind == kRangeProduct) {
+        u.g = static_cast<uint32_t>(landing->value);
+      } else if (landing->epoch == u.epoch && u.st == kSeed && landing->kind == kSeedProduct) {
         seeded = true;
         u.f0 = static_cast<uint32_t>(landing->value);
         u.k = clz(u.f0);
-        u.lo = std::max<int64_t>(static_cast<int64_t>(u.f0) - g.range, 0);
-        u.hi = std::min<int64_t>(static_cast<int64_t>(u.f0) + g.range, static_cast<int64_t>(kTurn - 1));
+        u.lo = std::max<int64_t>(static_cast<int64_t>(u.f0) - t.g, 0);
+        u.hi = std::min<int64_t>(static_cast<int64_t>(u.f0) + t.g, static_cast<int64_t>(kTurn - 1));
         u.st = kTrack;
       }
     }
@@ -218,7 +231,7 @@ void PhaseRef::edge(const Inputs& in) {
     // Loop stages, or the cleared loop
     if (seeded) {
       clear_loop(u);
-      u.f = u.f0;
+      u.fx = static_cast<uint64_t>(u.f0) << 8;
     } else if (u.st != kTrack) {
       clear_loop(u);
     } else if (t.st == kTrack) {
@@ -236,9 +249,9 @@ void PhaseRef::edge(const Inputs& in) {
       u.q2 = t.q1;
       u.e = t.z2 ? 0 : floor_shift(t.q2 * 16384, t.k2);
       u.p = floor_shift(t.e * 262144, kps);
-      const int64_t stepped = static_cast<int64_t>(t.f) + floor_shift(t.e * 262144, kis);
-      u.f = static_cast<uint32_t>(std::min(std::max(stepped, t.lo), t.hi));
-      u.d = wrap(static_cast<int64_t>(t.f) + t.p);
+      const int64_t stepped = static_cast<int64_t>(t.fx) + floor_shift(t.e * (int64_t(1) << 26), kis);
+      u.fx = static_cast<uint64_t>(std::min(std::max(stepped, t.lo * 256), t.hi * 256 + 255));
+      u.d = wrap(static_cast<int64_t>(f) + t.p);
       u.theta = wrap(static_cast<int64_t>(t.theta) + t.d);
     }
 
@@ -314,7 +327,7 @@ void PhaseRef::write(uint16_t offset, uint32_t data) {
       g.kp_offset = (data >> 16) & 0x1F;
       g.ki_offset = (data >> 24) & 0x1F;
       break;
-    case kRange: g.range = data & 0xFFFFFFF; break;
+    case kRange: g.range = data & 0xFFFF; break;
     case kAmp: g.amp = data & 0xFFFF; break;
     case kSettle: g.settle = data & 0xFFFF; break;
     case kLock:
@@ -345,7 +358,7 @@ uint32_t PhaseRef::read(uint16_t offset) const {
     case 0x0:
       return (t.st != kIdle ? 1u : 0u) | (t.lk ? 2u : 0u) | (t.n >= g.settle ? 4u : 0u) | (t.st == kSeed ? 8u : 0u) |
              (static_cast<uint32_t>(t.j & 0xF) << 8);
-    case 0x4: return t.f;
+    case 0x4: return t.freq();
     case 0x8: return wrap(t.iv());
   }
   return 0;

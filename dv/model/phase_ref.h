@@ -20,7 +20,8 @@ class PhaseRef {
   // Edges from an issue to the edge that takes its product
   static constexpr int kMulLatency = 5;
   static constexpr int kDelay = 7;
-  static constexpr uint32_t kCountMax = 65535;
+  static constexpr uint32_t kSettleMax = 65535;
+  static constexpr uint32_t kCountMax = (1u << 24) - 1;
 
   enum State { kIdle = 0, kSeed = 1, kTrack = 2 };
 
@@ -31,6 +32,7 @@ class PhaseRef {
     std::vector<bool> flag = std::vector<bool>(kNumSites * kNumBins);
     std::vector<int16_t> average = std::vector<int16_t>(kNumSites * kNumBins);
     int ratio = 4;                                                    // R of the decimator
+    int block_log = 10;                                               // BLOCK_LOG in force
     std::vector<uint8_t> mask = std::vector<uint8_t>(kNumSites);      // SITE_MASK
     // Bin result leaving wk_goertzel in the cycle
     bool res_valid = false;
@@ -48,7 +50,7 @@ class PhaseRef {
     int lp_offset = 3;
     int kp_offset = 6;
     int ki_offset = 11;
-    uint32_t range = 4194304;
+    uint32_t range = 256;
     uint32_t amp = 1024;
     uint32_t settle = 2048;
     uint32_t lock_count = 1024;
@@ -57,12 +59,15 @@ class PhaseRef {
 
   struct Tracker {
     int64_t xp = 0, y = 0, b = 0;
+    int ds = 0;  // shift of the DC blocker's pole
     uint32_t n = 0;
     State st = kIdle;
     int j = 0;
     uint32_t sw = 0;
     int sr = 0;
-    bool si = false;
+    int sn = 0;
+    int si = 0;  // issues made: none, the range, the seed
+    uint32_t g = 0;
     uint32_t f0 = 0;
     int k = 0;
     int64_t lo = 0, hi = 0;
@@ -72,9 +77,11 @@ class PhaseRef {
     bool z2 = false;
     int k2 = 0;
     int64_t q2 = 0, e = 0, p = 0;
-    uint32_t f = 0, d = 0, theta = 0, ld = 0;
+    uint64_t fx = 0;  // integrator, 8 fraction bits
+    uint32_t d = 0, theta = 0, ld = 0;
     bool rq = false;
     uint64_t epoch = 0;  // stops and restarts, which void a seed in flight
+    uint32_t freq() const { return static_cast<uint32_t>(fx >> 8); }
     int64_t iv() const { return floor_shift(i, 10); }
     int64_t qv() const { return floor_shift(q, 10); }
   };
@@ -117,9 +124,11 @@ class PhaseRef {
   static bool in_window(uint32_t phase, uint32_t width);
 
  private:
+  enum Product { kLeadProduct = 0, kRangeProduct = 1, kSeedProduct = 2 };
+
   struct Issue {
     int site = 0;
-    bool seed = false;
+    Product kind = kLeadProduct;
     uint64_t value = 0;
     uint64_t epoch = 0;
   };

@@ -18,13 +18,14 @@ module fv_phase_lane
     input logic            [  PHASE_BIN_W-1:0] i_best_bin,
     input freq_word_t                          i_best_word,
     input logic            [      DECIM_W-1:0] i_ratio,
+    input logic            [  BLOCK_LOG_W-1:0] i_block_log,
     input logic                                i_slot,
     input phase_t                              i_product
 );
 
   logic                        first_r;
   logic                        seed_pending;
-  freq_word_t                  seed_word;
+  phase_t                      seed_operand;
   logic          [DECIM_W-1:0] seed_ratio;
   logic                        request;
   logic                        gained;
@@ -46,10 +47,11 @@ module fv_phase_lane
       .i_best_bin    (i_best_bin),
       .i_best_word   (i_best_word),
       .i_ratio       (i_ratio),
+      .i_block_log   (i_block_log),
       .i_slot        (i_slot),
       .i_product     (i_product),
       .o_seed_pending(seed_pending),
-      .o_seed_word   (seed_word),
+      .o_seed_operand(seed_operand),
       .o_seed_ratio  (seed_ratio),
       .o_request     (request),
       .o_gained      (gained),

@@ -25,6 +25,7 @@ module tb_phase_lane;
   logic            [  PHASE_BIN_W-1:0] best_bin;
   freq_word_t                          best_word;
   logic            [      DECIM_W-1:0] ratio;
+  logic            [  BLOCK_LOG_W-1:0] block_log;
   logic                                slot;
   phase_t                              product;
   phase_t          [   TAKE_EDGES-1:0] product_pipe;
@@ -59,6 +60,7 @@ module tb_phase_lane;
       .i_best_bin   (best_bin),
       .i_best_word  (best_word),
       .i_ratio      (ratio),
+      .i_block_log  (block_log),
       .i_slot       (slot),
       .i_product    (product)
   );
@@ -70,13 +72,14 @@ module tb_phase_lane;
     return ((longint'(1) << 24) + longint'(r / 2)) / longint'(r);
   endfunction
 
-  // Seed word of a tone at a ratio, off by a fraction of a bin of 256 samples
+  // Seed word of a tone at a ratio, off by up to half a bin of the block length
   task automatic seed_near(input int r);
     int  draw;
     real offset;
     draw = $urandom_range(40);
     offset = (draw - 20) / 40.0;
-    next_word = freq_word_t'($rtoi((tone_hz * r / CLOCK_HZ + offset / 256.0) * 16777216.0 + 0.5));
+    next_word = freq_word_t'($rtoi((tone_hz * r / CLOCK_HZ + offset / (2.0 ** block_log)) *
+                                   16777216.0 + 0.5));
   endtask
 
   // Loop settings, either the reset values or small counts that lock and unlock quickly
@@ -96,7 +99,7 @@ module tb_phase_lane;
       value.lp_offset = PHASE_SHIFT_W'($urandom_range(0, 6));
       value.kp_offset = PHASE_SHIFT_W'($urandom_range(2, 10));
       value.ki_offset = PHASE_SHIFT_W'($urandom_range(6, 16));
-      value.range = PHASE_RANGE_W'($urandom_range(0, 1 << 24));
+      value.range = PHASE_RANGE_W'($urandom_range(0, 2048));
       value.amp = PHASE_AMP_W'($urandom_range(0, 4000));
       value.settle = PHASE_COUNT_W'($urandom_range(0, 300));
       value.lock_count = PHASE_COUNT_W'($urandom_range(0, 64));
@@ -114,6 +117,7 @@ module tb_phase_lane;
     level = 1500.0 + $urandom_range(1000);
     noise = $urandom_range(3);
     ratio <= DECIM_W'(($urandom_range(3) == 0) ? 2 * $urandom_range(2, 32) : 4);
+    block_log = BLOCK_LOG_W'($urandom_range(BLOCK_LOG_MIN, BLOCK_LOG_MAX));
   endtask
 
   // Form each product from the operands of its issue cycle, and present it in the fifth cycle
@@ -123,7 +127,7 @@ module tb_phase_lane;
     if (!rst_n) begin
       issued = '0;
     end else if (u_fv.seed_pending) begin
-      issued = phase_t'((longint'(u_fv.seed_word) * recip(int'(u_fv.seed_ratio))) >> 16);
+      issued = phase_t'((longint'(u_fv.seed_operand) * recip(int'(u_fv.seed_ratio))) >> 16);
     end else begin
       issued = phase_t'(longint'(PHASE_DELAY + int'(lead)) * longint'(u_fv.status.freq));
     end

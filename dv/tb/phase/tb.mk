@@ -1,8 +1,8 @@
 # Phase tracker testbench of 8 bins, as tb_phase at one site or tb_phase_<sites>, built
 # without VPI
 
-TB_SOURCES_phase = $(wildcard dv/tb/phase/*.cpp)
-PHASE_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) $(wildcard dv/tb/phase/* dv/tb/common/*)
+TB_SOURCES_phase = $(wildcard dv/tb/phase/*.cpp) dv/model/phase_ref.cpp
+PHASE_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) $(wildcard dv/tb/phase/* dv/tb/common/* dv/model/phase_ref.*)
 TB_BINS += $(BUILD)/tb_phase/tb_phase $(BUILD)/tb_phase_2/tb_phase
 
 # Build one testbench: sites, folder
