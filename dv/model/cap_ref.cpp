@@ -32,6 +32,8 @@ void CapRef::reset() {
   active_ = initial;
   output_.fill(kBudgetMax);
   integral_.fill(0);
+  share_enable_ = false;
+  share_ = 0;
   stepped_.fill(0);
   restart_.fill(false);
   step_edge_ = 0;
@@ -40,6 +42,15 @@ void CapRef::reset() {
 }
 
 CapBudget CapRef::budget(uint32_t ceiling, bool trip) const {
+  CapBudget out = local_budget(ceiling, trip);
+  if (share_enable_ && share_ < out.budget) {
+    out.budget = share_;
+    out.binding = kBindShare;
+  }
+  return out;
+}
+
+CapBudget CapRef::local_budget(uint32_t ceiling, bool trip) const {
   CapBudget out;
   if (trip) {
     out.budget = std::min(active_.emergency, ceiling);

@@ -16,6 +16,7 @@ enum CapBinding : uint8_t {
   kBindLong = 2,
   kBindCurrent = 3,
   kBindTrip = 4,
+  kBindShare = 5,
 };
 
 struct CapBudget {
@@ -29,8 +30,15 @@ class CapRef {
 
   void reset();
 
-  // Budget of a cycle from the registered values of that cycle
+  // Budget of a cycle from the registered values of that cycle, with the share S while sharing is enabled
   CapBudget budget(uint32_t ceiling, bool trip) const;
+  // Release 1.2 budget, without S
+  CapBudget local_budget(uint32_t ceiling, bool trip) const;
+  // Share S of the cycle after the edge the model has just taken
+  void set_share(bool enabled, uint32_t share) {
+    share_enable_ = enabled;
+    share_ = share;
+  }
 
   // One rising edge: a limiter enabled at the strobe edge before restarts from the ceiling, the limiter step
   // at s + 73 takes the averages, and the integrators at s + 74 take the budget of the cycle before that edge
@@ -65,6 +73,8 @@ class CapRef {
   uint64_t step_edge_ = 0;
   bool rewrite_due_ = false;
   uint64_t steps_ = 0;
+  bool share_enable_ = false;
+  uint32_t share_ = 0;
 };
 
 }  // namespace wk

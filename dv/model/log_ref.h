@@ -16,7 +16,7 @@ namespace wk {
 // The event log from "Event log and snapshots", one edge at a time
 class LogRef {
  public:
-  static constexpr int kSources = 3 * kNumSites + 22;
+  static constexpr int kSources = 3 * kNumSites + 23;
   static constexpr int kDepth = 128;
   static constexpr int kWords = 256;
   static constexpr int kSlotWords = (kNumBins + 1) / 2;
@@ -34,6 +34,7 @@ class LogRef {
   static int source_thermal() { return 3 * kNumSites + 19; }
   static int source_ldo() { return 3 * kNumSites + 20; }
   static int source_phase() { return 3 * kNumSites + 21; }
+  static int source_share() { return 3 * kNumSites + 22; }
 
   struct Event {
     int source = 0;

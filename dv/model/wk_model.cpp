@@ -29,7 +29,7 @@ constexpr uint8_t kIrqDroopEscalate = 1u << 2;
 constexpr uint8_t kIrqPeriod = 1u << 3;
 constexpr uint16_t kIrqThermal = 1u << 6;
 constexpr uint16_t kIrqLimit = 1u << 7;
-constexpr uint16_t kIrqMask = 0x1FFF;
+constexpr uint16_t kIrqMask = 0x7FFF;
 constexpr uint16_t kIrqResonance = 1u << 4;
 constexpr uint16_t kIrqSweepDone = 1u << 5;
 
@@ -179,6 +179,8 @@ void Model::edge(const PortSample& s) {
 
   if (!s.rst_n) {
     reset_state();
+    share_.reset(s);
+    cap_.set_share(share_.in_budget(), share_.share());
     return;
   }
   in_reset_ = false;
@@ -245,6 +247,8 @@ void Model::commit_pass(uint64_t done_edge, bool check_bound, uint64_t cycle) {
   result_ = pass_.next;
   pass_.pending = false;
   ++passes_;
+  share_pass_done_ = true;
+  share_pass_unsure_ = !check_bound;
 
   // PERIOD sets at the edge after the results change
   if (done_edge + 1 >= edge_) {
@@ -471,6 +475,9 @@ void Model::step(const PortSample& s) {
   // Start a pass in the cycle after the strobe
   if (timestamp_ != 0 && timestamp_ % kPeriod == 0) start_pass(s);
 
+  // Sharing member, with the budget of this cycle and a region write of this edge
+  step_share(s);
+
   // Telemetry and capping, before the apply at a strobe edge
   step_power(s);
 
@@ -507,6 +514,9 @@ void Model::step(const PortSample& s) {
 
   if (write_now_) apply_write(apb_address_, apb_data_);
   write_now_ = false;
+
+  // S of the next cycle enters the budget
+  cap_.set_share(share_.in_budget(), share_.share());
 
   // A new binding input raises a limit event in the cycle after the first cycle it shows. The event
   // carries the input that raised it, which may have changed again by the time the event is high.
@@ -834,7 +844,7 @@ void Model::step_ldo(const PortSample& s) {
 }
 
 // Phase trackers: bin flags and averages as detection holds them, the words of the results on
-// detection's inputs, and the ratio in force
+// detection's inputs, and the ratio and block length in force
 void Model::step_phase() {
   PhaseRef::Inputs in;
   for (int site = 0; site < kNumSites; ++site) {
@@ -849,11 +859,56 @@ void Model::step_phase() {
     in.res_word[site] = result_in_.word[site];
   }
   in.ratio = spectrum_.active().ratio;
+  in.block_log = spectrum_.active().block_log;
   in.res_valid = has_resdet_ && result_in_.res_valid;
   in.res_bin = result_in_.res_bin;
   in.event_ready = !has_log_ || log_.free_at_edge(LogRef::source_phase(), log_pop_now_);
   phase_.edge(in);
   if (phase_.lost()) irq_events_ |= PhaseRef::kIrqLost;
+}
+
+void Model::step_share(const PortSample& s) {
+  ShareRef::Inputs in;
+  in.cycle = timestamp_;
+  in.strobe = timestamp_ % kPeriod == kPeriod - 1;
+  in.pass_start = timestamp_ != 0 && timestamp_ % kPeriod == 0;
+  in.local_budget = cap_.local_budget(budget_active_, telem_.trip()).budget;
+  in.hold_budgets = std::max(result_.budget, pass_.pending ? pass_.next.budget : 0u);
+  in.demand_sum = result_.demand_sum;
+  in.end_unseen = pass_.pending && !pass_.visible;
+  in.hold_budgets_ended = pass_.next.budget;
+  in.demand_sum_ended = pass_.next.demand_sum;
+  in.pass_done = share_pass_done_;
+  in.pass_done_unsure = share_pass_unsure_;
+  share_pass_done_ = share_pass_unsure_ = false;
+
+  // Socket 0's member takes the grants its coordinator issued at the edge before
+  if (coord_probe_.bound && share_.socket_id() == 0) {
+    if (coord_probe_.next_valid) {
+      const uint64_t g = coord_probe_.next_grant;
+      if (((g >> 54) & 0xF) == 0) {
+        ShareGrant grant;
+        grant.seq = static_cast<uint8_t>(g & 0xF);
+        grant.timeout = static_cast<uint8_t>((g >> 4) & 0x3F);
+        grant.floor_value = static_cast<uint32_t>((g >> 10) & 0x3FFFFF);
+        grant.value = static_cast<uint32_t>((g >> 32) & 0x3FFFFF);
+        share_.loop_grant(grant);
+      }
+    }
+    share_.coord_events(coord_probe_.next_events);
+  } else if (!coord_probe_.bound && share_.socket_id() == 0 && share_.enabled() && !coord_probe_.reported &&
+             timestamp_ >= share_.start_cycle() + ShareRef::kStartQuiet) {
+    coord_probe_.reported = true;
+    error(s.cycle, "sharing: socket 0's member cannot be checked past the start quiet time, because neither a "
+                   "coordinator reference nor the coordinator's public issue ports are present");
+  }
+  in.event_ready = !has_log_ || log_.free_at_edge(LogRef::source_share(), log_pop_now_);
+  in.write = write_now_ && (apb_address_ >> 12) == 0xD;
+  in.write_offset = apb_address_ & 0xFFF;
+  in.write_data = apb_data_;
+  share_.edge(s, in);
+  irq_events_ |= share_.irq_events();
+  for (const std::string& text : share_.take_messages()) error(s.cycle, "sharing: " + text);
 }
 
 // When a command becomes due, note the edge for the issue bound
@@ -903,6 +958,30 @@ void Model::bind_loop() {
   has_resdet_ = result_probe_.bind();
   has_damp_ = damp_probe_.bind("u_damp.o_damp_pulse");
   has_log_ = log_probe_.bind("u_regs.u_log.o_read_wait");
+  bind_coord_probe();
+}
+
+// Find the coordinator by its public issue and event ports, wherever the hierarchy places it
+void Model::bind_coord_probe() {
+  const VerilatedScopeNameMap* scopes = Verilated::threadContextp()->scopeNameMap();
+  if (!scopes) return;
+  for (const auto& entry : *scopes) {
+    const VerilatedScope* scope = entry.second;
+    VerilatedVar* valid = scope->varFind("o_grant_valid");
+    VerilatedVar* grant = scope->varFind("o_grant");
+    VerilatedVar* left = scope->varFind("o_left");
+    VerilatedVar* reclaimed = scope->varFind("o_reclaimed");
+    VerilatedVar* mismatch = scope->varFind("o_mismatch");
+    if (!valid || !grant || !left || !reclaimed || !mismatch) continue;
+    coord_probe_.grant_valid = static_cast<const uint8_t*>(valid->datap());
+    coord_probe_.grant = static_cast<const uint64_t*>(grant->datap());
+    coord_probe_.left = static_cast<const uint8_t*>(left->datap());
+    coord_probe_.reclaimed = static_cast<const uint8_t*>(reclaimed->datap());
+    coord_probe_.mismatch = static_cast<const uint8_t*>(mismatch->datap());
+    coord_probe_.bound = true;
+    share_.loop_fed = true;
+    return;
+  }
 }
 
 uint8_t Model::tight_domains() const {
@@ -964,6 +1043,8 @@ void Model::step_loop(const PortSample& s) {
     if (phase_.event())
       events.push_back({LogRef::source_phase(), PhaseRef::kEventType, uint8_t(phase_.event()->site),
                         phase_.event()->data});
+    if (share_.event())
+      events.push_back({LogRef::source_share(), ShareRef::kEventType, share_.event()->index, share_.event()->kind});
     log_irq = log_.edge(timestamp_, events, log_pop_now_,
                         [&averages](int site, int bin) { return averages[site * kNumBins + bin]; });
     for (const std::string& text : log_.take_messages()) error(s.cycle, "log: " + text);
@@ -980,6 +1061,13 @@ void Model::step_loop(const PortSample& s) {
 void Model::finish_loop() {
   for (int core = 0; core < kNumCores; ++core) held_current_[core] = telem_.core_current(core);
   if (has_resdet_) result_probe_.read(result_in_);
+  if (coord_probe_.bound) {
+    coord_probe_.next_valid = *coord_probe_.grant_valid & 1;
+    coord_probe_.next_grant = *coord_probe_.grant;
+    coord_probe_.next_events.left = *coord_probe_.left;
+    coord_probe_.next_events.reclaimed = *coord_probe_.reclaimed;
+    coord_probe_.next_events.mismatch = *coord_probe_.mismatch;
+  }
 }
 
 void Model::start_pass(const PortSample& s) {
@@ -1007,6 +1095,9 @@ void Model::start_pass(const PortSample& s) {
   next.grant_sum = out.grant_sum;
   next.budget = in.budget;
   next.scaled = out.scaled;
+  next.demand_sum = 0;
+  for (int core = 0; core < kNumCores; ++core)
+    next.demand_sum += vf_active_[out.req[domain_of_core(core)] & 7].power;
 
   if (pass_.pending) error(s.cycle, "previous pass still pending at the next pass");
   pass_.pending = true;
@@ -1143,6 +1234,8 @@ bool Model::write_error(uint16_t address, uint32_t data, uint8_t strobes) const 
       return !ldo_.write_legal(offset);
     case 0xC:
       return !phase_.write_legal(offset);
+    case 0xD:
+      return share_.write_error(offset, data);
     case 0x9:
       if (offset == 0x004 || (offset >= 0x020 && offset < 0x040)) return true;
       if (offset >= 0x100 || offset == 0x01C) {
@@ -1314,6 +1407,19 @@ Model::ReadPrediction Model::predict_read(uint16_t address) const {
     r.alternative_is_period = true;
   }
 
+  // Hold and demand of the member, one cycle apart
+  if ((address >> 12) == 0xD) {
+    uint32_t care = 0;
+    uint32_t alternative = 0;
+    bool has_alternative = false;
+    share_.read(address & 0xFFF, &care, &alternative, &has_alternative);
+    if (has_alternative) {
+      r.has_alternative = true;
+      r.alternative = alternative;
+      r.alternative_is_pass = false;
+    }
+  }
+
   // Stray counter: one per response, or one per cycle with any
   if (address == 0x900C && stray_any_ != stray_sum_) {
     r.has_alternative = true;
@@ -1453,6 +1559,14 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
 
     case 0xC:
       if (phase_.mapped(offset)) return phase_.read(offset);
+      break;
+
+    case 0xD:
+      if (share_.mapped(offset)) {
+        uint32_t alternative = 0;
+        bool has_alternative = false;
+        return share_.read(offset, mask, &alternative, &has_alternative);
+      }
       break;
 
     case 0x9:

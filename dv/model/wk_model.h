@@ -14,6 +14,7 @@
 #include "log_ref.h"
 #include "phase_ref.h"
 #include "resdet_ref.h"
+#include "share_ref.h"
 #include "spectrum_regs.h"
 #include "telem_ref.h"
 #include "ports.h"
@@ -96,6 +97,10 @@ class Model {
 
   // Phase trackers, each value as it is in the cycle after the last edge
   const PhaseRef& phase() const { return phase_; }
+
+  // Sharing member, each value as it is in the cycle after the last edge
+  const ShareRef& share() const { return share_; }
+  ShareRef& share() { return share_; }
 
   // Registers and bookkeeping
   bool read_prediction(uint16_t address, uint32_t* value) const;
@@ -201,6 +206,7 @@ class Model {
     std::array<uint8_t, 8> req{};
     uint32_t grant_sum = 0;
     uint32_t budget = 0;
+    uint32_t demand_sum = 0;
     bool scaled = false;
   };
 
@@ -235,6 +241,7 @@ class Model {
   void step_readiness();
   void step_ldo(const PortSample& s);
   void step_phase();
+  void step_share(const PortSample& s);
   void step_power(const PortSample& s);
   void step_loop(const PortSample& s);
   void finish_loop();
@@ -364,6 +371,23 @@ class Model {
 
   SpectrumRegs spectrum_;
   CapRef cap_;
+  ShareRef share_;
+  bool share_pass_done_ = false;
+  bool share_pass_unsure_ = false;
+  // The coordinator's issue and event ports at socket 0, read in place of a coordinator reference
+  struct CoordProbe {
+    bool bound = false;
+    const uint8_t* grant_valid = nullptr;
+    const uint64_t* grant = nullptr;
+    const uint8_t* left = nullptr;
+    const uint8_t* reclaimed = nullptr;
+    const uint8_t* mismatch = nullptr;
+    bool next_valid = false;
+    uint64_t next_grant = 0;
+    ShareCoordEvents next_events;
+    bool reported = false;
+  } coord_probe_;
+  void bind_coord_probe();
   uint8_t binding_ = 0;
   bool limit_due_ = false;
   bool limit_changed_ = false;
