@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "Vwk_pcu.h"
@@ -12,6 +13,42 @@
 #include "verilated.h"
 
 namespace wk {
+
+// Straps and link ports, where the model has them; the overloads taking long are picked only when
+// the model lacks the ports, so that one harness builds against either
+template <typename Top>
+auto drive_share(Top& t, const PortSample& s, int) -> decltype(t.i_socket_id = 0, void()) {
+  t.i_socket_id = s.socket_id;
+  t.i_socket_count = s.socket_count;
+  t.i_share_strap = s.share_strap;
+  t.i_link_tx_ready = s.link_tx_ready;
+  t.i_link_rx_valid = s.link_rx_valid;
+  t.i_link_rx_sof = s.link_rx_sof;
+  t.i_link_rx_data = s.link_rx_data;
+}
+template <typename Top>
+void drive_share(Top&, const PortSample&, long) {}
+
+template <typename Top>
+auto sample_share(const Top& t, PortSample& s, int) -> decltype(s.link_tx_data = t.o_link_tx_data, void()) {
+  s.link_tx_valid = t.o_link_tx_valid;
+  s.link_tx_sof = t.o_link_tx_sof;
+  s.link_tx_data = t.o_link_tx_data;
+}
+template <typename Top>
+void sample_share(const Top&, PortSample&, long) {}
+
+template <typename Top>
+constexpr auto top_has_share(int) -> decltype(std::declval<Top&>().i_socket_id, bool()) {
+  return true;
+}
+template <typename Top>
+constexpr bool top_has_share(long) {
+  return false;
+}
+
+// The straps and link ports exist in this build
+constexpr bool kHasSharePorts = top_has_share<Vwk_pcu>(0);
 
 // Drives a PortSample's inputs into the model and reads its outputs back
 class Dut {
@@ -31,7 +68,10 @@ class Dut {
     top_->eval();
   }
 
-  ~Dut() { top_->final(); }
+  ~Dut() {
+    make_current();
+    top_->final();
+  }
 
   Vwk_pcu& top() { return *top_; }
 
@@ -67,6 +107,7 @@ class Dut {
     t.i_pwdata = s.pwdata;
     t.i_pstrb = s.pstrb;
     t.i_pprot = 0;
+    drive_share(t, s, 0);
   }
 
   void read(PortSample& s) const {
@@ -89,7 +130,11 @@ class Dut {
     s.pready = t.o_pready;
     s.pslverr = t.o_pslverr;
     s.irq = t.o_irq;
+    sample_share(t, s, 0);
   }
+
+  // Make this model's context the one that VPI lookups and assertions of this thread use
+  void make_current() { Verilated::threadContextp(context_.get()); }
 
   // Evaluate with the clock low, then raise it
   void settle() {

@@ -21,6 +21,17 @@ double Options::get_double(const std::string& key, double fallback) const {
   return it == values.end() ? fallback : std::strtod(it->second.c_str(), nullptr);
 }
 
+// Straps of a single block, from --opt socket_id=, socket_count= and share_strap=; a platform's own hooks
+// drive its sockets' straps after these
+namespace {
+struct SingleStraps {
+  uint8_t id = 0;
+  uint8_t count = 0;
+  bool strap = false;
+};
+SingleStraps single_straps;
+}  // namespace
+
 std::vector<ScenarioInfo>& scenarios() {
   static std::vector<ScenarioInfo> list;
   return list;
@@ -37,6 +48,9 @@ Context::Context(const Options& options, uint64_t cycle_limit)
   plants.set_pdn(opt.get_double("f_res", 37.5e6), opt.get_double("q", 6.0),
                  opt.get_double("r_pdn", 1.0e-3));
   for (int s = 0; s < kNumSites; ++s) plants.sites[s].noise_codes = opt.get_double("noise", 0.0);
+  single_straps.id = static_cast<uint8_t>(opt.get_int("socket_id", 0));
+  single_straps.count = static_cast<uint8_t>(opt.get_int("socket_count", 0));
+  single_straps.strap = opt.get_int("share_strap", 0) != 0;
 }
 
 void Context::step(uint64_t cycles) {
@@ -49,6 +63,9 @@ void Context::step(uint64_t cycles) {
     // Inputs for this cycle
     plants.drive(rng, s, s.rst_n ? mirror.dut_cycle + 1 : -1);
     apb.drive(s);
+    s.socket_id = single_straps.id;
+    s.socket_count = single_straps.count;
+    s.share_strap = single_straps.strap;
     for (auto& hook : before_edge) hook(s);
     dut.apply(s);
     dut.settle();

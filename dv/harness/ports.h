@@ -13,6 +13,9 @@
 #ifndef WK_NUM_BINS
 #define WK_NUM_BINS 8
 #endif
+#ifndef WK_NUM_SOCKETS
+#define WK_NUM_SOCKETS 8
+#endif
 
 namespace wk {
 
@@ -21,6 +24,7 @@ constexpr int kNumSites = WK_NUM_SITES;
 constexpr int kNumBins = WK_NUM_BINS;
 constexpr int kNumDomains = 8;
 constexpr int kNumLevels = 8;
+constexpr int kNumSockets = WK_NUM_SOCKETS;
 
 // Domain of a core, as the specification's parameter table gives it
 constexpr int domain_of_core(int core) { return core * kNumDomains / kNumCores; }
@@ -84,6 +88,20 @@ struct PortSample {
 
   // Interrupt
   bool irq = false;
+
+  // Sharing straps, 0 for a block that does not share
+  uint8_t socket_id = 0;
+  uint8_t socket_count = 0;
+  bool share_strap = false;
+
+  // Sideband link
+  bool link_tx_valid = false;
+  bool link_tx_sof = false;
+  uint16_t link_tx_data = 0;
+  bool link_tx_ready = true;
+  bool link_rx_valid = false;
+  bool link_rx_sof = false;
+  uint16_t link_rx_data = 0;
 };
 
 }  // namespace wk

@@ -11,13 +11,16 @@ WK_SCENARIO(regs_errors,
   ctx.info("unmapped addresses");
   std::vector<uint16_t> unmapped = {0x3010, 0x3ffc, 0x4030, 0x4ffc, 0x500c, 0x5010, 0x5ffc, 0x6034,
                                     0x6ffc, 0x7048, 0x7ffc, 0xa020, 0xaffc,
-                                    0xb018, 0xbffc, 0xd000, 0xd100, 0xe000, 0xfffc, 0x0014, 0x0024,
+                                    0xb018, 0xbffc, 0xd05c, 0xd11c, 0xe000, 0xfffc, 0x0014, 0x0024,
                                     0x0ffc, 0x1014, 0x101c, 0x180c, 0x181c, 0x1ffc, 0x2110, 0x2ffc,
                                     0x8014, 0x8420, 0x84fc, 0x9040, 0x9140, 0x9ffc};
   if (kNumSites < 64) {
     unmapped.push_back(static_cast<uint16_t>(WK_PCU_SITE_CTRL(kNumSites)));
     unmapped.push_back(static_cast<uint16_t>(WK_PCU_SITE_STATUS(kNumSites)));
     unmapped.push_back(static_cast<uint16_t>(WK_PCU_SITE_MASK(kNumSites)));
+  }
+  if (kNumSockets < 16) {
+    unmapped.push_back(static_cast<uint16_t>(WK_PCU_SOCK_C(kNumSockets)));
   }
   if (kNumCores < 64) {
     unmapped.push_back(static_cast<uint16_t>(WK_PCU_CORE_MIN(kNumCores)));

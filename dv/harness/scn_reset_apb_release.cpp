@@ -11,7 +11,7 @@ using wk::ApbResult;
 using wk::Context;
 using wk::PortSample;
 
-constexpr uint16_t kUnmapped = 0xD000;
+constexpr uint16_t kUnmapped = 0xE000;
 constexpr uint32_t kIrqEnableMask = 0x7FF;
 
 struct Response {
