@@ -6,6 +6,12 @@
 # binary runs again first, unless COVERAGE_RERUN=0, which fails instead.
 COVERAGE_RERUN ?= 1
 
+# Test name patterns that limit the report to a subset of the list, for example
+# COVERAGE_TESTS='small.share* small.sockets*'. A subset misses points that the
+# rest of the list reaches, so only the full list measures the requirement.
+COVERAGE_TESTS ?=
+
 .PHONY: coverage
 coverage:
-	@$(PYTHON) dv/coverage/run_coverage --jobs $(JOBS) --build $(BUILD) --rerun $(COVERAGE_RERUN)
+	@$(PYTHON) dv/coverage/run_coverage --jobs $(JOBS) --build $(BUILD) --rerun $(COVERAGE_RERUN) \
+	    $(foreach pattern,$(COVERAGE_TESTS),--tests '$(pattern)')

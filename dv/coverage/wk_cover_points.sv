@@ -464,6 +464,142 @@ module wk_cover_pcu #(
 
 endmodule
 
+// Sharing member contact states
+module wk_cover_share_member (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic none,
+    input logic contact,
+    input logic lost
+);
+
+  logic live_r;
+  logic none_r;
+  logic contact_r;
+  logic lost_r;
+
+  always_ff @(posedge i_clk) begin
+    live_r    <= i_rst_n;
+    none_r    <= none;
+    contact_r <= contact;
+    lost_r    <= lost;
+  end
+
+  member_none_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && none && !none_r);
+  member_contact_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && contact && !contact_r);
+  member_lost_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && lost && !lost_r);
+
+endmodule
+
+// Coordinator socket states and table operations
+module wk_cover_share_coord #(
+    parameter int NUM_SOCKETS = 8
+) (
+    input logic                   i_clk,
+    input logic                   i_rst_n,
+    input logic [NUM_SOCKETS-1:0] in_count,
+    input logic [NUM_SOCKETS-1:0] in_start,
+    input logic [NUM_SOCKETS-1:0] in_contact,
+    input logic [NUM_SOCKETS-1:0] in_out,
+    input logic                   reclaim,
+    input logic                   probe,
+    input logic                   retry,
+    input logic                   held_raise
+);
+
+  logic [NUM_SOCKETS-1:0] in_quiet;
+  logic                   live_r;
+  logic [NUM_SOCKETS-1:0] start_r;
+  logic [NUM_SOCKETS-1:0] contact_r;
+  logic [NUM_SOCKETS-1:0] quiet_r;
+  logic [NUM_SOCKETS-1:0] out_r;
+
+  assign in_quiet = in_count & ~(in_start | in_contact | in_out);
+
+  always_ff @(posedge i_clk) begin
+    live_r    <= i_rst_n;
+    start_r   <= in_start;
+    contact_r <= in_contact;
+    quiet_r   <= in_quiet;
+    out_r     <= in_out;
+  end
+
+  socket_start_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && ((in_start & ~start_r) != '0));
+  socket_contact_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && ((in_contact & ~contact_r) != '0));
+  socket_quiet_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && ((in_quiet & ~quiet_r) != '0));
+  socket_out_entered :
+  cover property (@(posedge i_clk) i_rst_n && live_r && ((in_out & ~out_r) != '0));
+  socket_reclaimed :
+  cover property (@(posedge i_clk) i_rst_n && reclaim);
+  probe_issued :
+  cover property (@(posedge i_clk) i_rst_n && probe);
+  retry_issued :
+  cover property (@(posedge i_clk) i_rst_n && retry);
+  held_increase_issued :
+  cover property (@(posedge i_clk) i_rst_n && held_raise);
+
+endmodule
+
+// Sharing receiver drop rules
+module wk_cover_share_rx (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic drop_crc,
+    input logic drop_short,
+    input logic drop_type,
+    input logic drop_dest,
+    input logic drop_src
+);
+
+  rx_drop_crc :
+  cover property (@(posedge i_clk) i_rst_n && drop_crc);
+  rx_drop_short :
+  cover property (@(posedge i_clk) i_rst_n && drop_short);
+  rx_drop_type :
+  cover property (@(posedge i_clk) i_rst_n && drop_type);
+  rx_drop_dest :
+  cover property (@(posedge i_clk) i_rst_n && drop_dest);
+  rx_drop_src :
+  cover property (@(posedge i_clk) i_rst_n && drop_src);
+
+endmodule
+
+// Sharing transmitter stalls and grant slots
+module wk_cover_share_tx (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic stall_mid_frame,
+    input logic slot_replaced
+);
+
+  tx_stall_mid_frame :
+  cover property (@(posedge i_clk) i_rst_n && stall_mid_frame);
+  tx_slot_replaced :
+  cover property (@(posedge i_clk) i_rst_n && slot_replaced);
+
+endmodule
+
+// Socket fill searches
+module wk_cover_share_fill (
+    input logic i_clk,
+    input logic i_rst_n,
+    input logic part,
+    input logic above_wants
+);
+
+  fill_first_search :
+  cover property (@(posedge i_clk) i_rst_n && part && !above_wants);
+  fill_second_search :
+  cover property (@(posedge i_clk) i_rst_n && part && above_wants);
+
+endmodule
+
 bind wk_sense_site wk_cover_sense_site u_cover (
     .i_clk      (i_clk),
     .i_rst_n    (i_rst_n),
@@ -595,4 +731,51 @@ bind wk_pcu wk_cover_pcu #(
     .trip        (trip),
     .sweep_done  (sweep_done),
     .limit_event (limit_event)
+);
+
+bind wk_share_member wk_cover_share_member u_cover (
+    .i_clk  (i_clk),
+    .i_rst_n(i_rst_n),
+    .none   (state_r == MEMBER_NONE),
+    .contact(state_r == MEMBER_CONTACT),
+    .lost   (state_r == MEMBER_LOST)
+);
+
+bind wk_share_coord wk_cover_share_coord #(
+    .NUM_SOCKETS(NUM_SOCKETS)
+) u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .in_count  (in_count),
+    .in_start  (in_start),
+    .in_contact(in_contact),
+    .in_out    (in_out),
+    .reclaim   (op == OP_RECLAIM),
+    .probe     (op == OP_PROBE),
+    .retry     ((op == OP_RETRY) && !leave[sel]),
+    .held_raise((op == OP_RAISE) && grant_held && !leave[sel])
+);
+
+bind wk_share_rx wk_cover_share_rx u_cover (
+    .i_clk     (i_clk),
+    .i_rst_n   (i_rst_n),
+    .drop_crc  (o_drop_crc),
+    .drop_short(o_drop_short),
+    .drop_type (o_drop_type),
+    .drop_dest (o_drop_dest),
+    .drop_src  (o_drop_src)
+);
+
+bind wk_share_tx wk_cover_share_tx u_cover (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .stall_mid_frame(o_valid && !i_ready && !o_sof),
+    .slot_replaced  ((slot_fill & slot_kept) != '0)
+);
+
+bind wk_share_fill wk_cover_share_fill u_cover (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .part       ((state_r == ST_PART) && !i_stop),
+    .above_wants(fill_r)
 );

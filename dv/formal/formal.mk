@@ -27,7 +27,7 @@ $(foreach job,$(FORMAL_JOBS),$(foreach task,$(or $(call formal_tasks,$(job)),-),
 FORMAL_FIRST := formal-proof/alloc/wk_alloc/prove formal-proof/droop/droop_bound/prove formal-proof/alloc/wk_alloc/cover
 FORMAL_ORDER := $(filter $(FORMAL_PROOFS),$(FORMAL_FIRST)) $(filter-out $(FORMAL_FIRST),$(FORMAL_PROOFS))
 
-FORMAL_TBS := tb_alloc_4 tb_droop_bound tb_dvfs_seq tb_damp_depth tb_phase_lane
+FORMAL_TBS := tb_alloc_4 tb_droop_bound tb_dvfs_seq tb_damp_depth tb_phase_lane tb_share_coord
 FORMAL_RUNS := $(foreach tb,$(FORMAL_TBS),$(FORMAL_SEEDS:%=formal-sva/$(tb)/%))
 
 .PHONY: formal formal-proofs formal-sva formal-all $(FORMAL_PROOFS) $(FORMAL_RUNS)
@@ -58,6 +58,7 @@ $(eval $(call formal_run,tb_droop_bound,$(FORMAL_SIM)/tb_droop_bound/tb_droop_bo
 $(eval $(call formal_run,tb_dvfs_seq,$(FORMAL_SIM)/tb_dvfs_seq/tb_dvfs_seq,))
 $(eval $(call formal_run,tb_damp_depth,$(FORMAL_SIM)/tb_damp_depth/tb_damp_depth,))
 $(eval $(call formal_run,tb_phase_lane,$(FORMAL_SIM)/tb_phase_lane/tb_phase_lane,))
+$(eval $(call formal_run,tb_share_coord,$(FORMAL_SIM)/tb_share_coord/tb_share_coord,))
 
 # Build a testbench of the proof files: testbench, sources, extra options
 define formal_tb
@@ -74,6 +75,7 @@ endef
 $(eval $(call formal_tb,tb_droop_bound,dv/formal/droop/fv_droop_bound.sv dv/formal/droop/tb_droop_bound.sv))
 $(eval $(call formal_tb,tb_damp_depth,dv/formal/damp/fv_damp_depth.sv dv/formal/damp/tb_damp_depth.sv))
 $(eval $(call formal_tb,tb_phase_lane,dv/formal/phase/fv_phase_checks.sv dv/formal/phase/fv_phase_lane.sv dv/formal/phase/tb_phase_lane.sv))
+$(eval $(call formal_tb,tb_share_coord,dv/formal/share/fv_share_coord.sv dv/formal/share/tb_share_coord.sv))
 $(eval $(call formal_tb,tb_dvfs_seq,dv/formal/dvfs/fv_dvfs_seq.sv dv/formal/dvfs/tb_dvfs_seq.sv,-DPLANT_CHECK -DLDO_LANES))
 
 # The allocator testbench with the pass invariants bound in, in its own folder

@@ -7,7 +7,7 @@ GATE_RESET := i_rst_n
 # Netlists that are proved, each a top, its parameters and the modules kept
 # as boxes. The default build is too large for one proof, so each unit is
 # proved alone and the top with every unit as a box.
-GATE_UNITS := sense droop decim goertzel resdet telem damp cap alloc dvfs ldo phase regs
+GATE_UNITS := sense droop decim goertzel resdet telem damp cap alloc dvfs ldo phase share regs
 GATE_DEFAULT_ITEMS := default_top $(GATE_UNITS:%=default_%)
 GATE_TOP_reduced := $(TOP)
 GATE_PARAMS_reduced := NUM_CORES=4 NUM_SITES=1 NUM_BINS=2

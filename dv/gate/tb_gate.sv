@@ -22,8 +22,11 @@ module tb_gate;
   localparam int ADDR_W = 16;
   localparam int DATA_W = 32;
   localparam int STRB_W = 4;
-  localparam int CONTROL_W = NUM_CORES * (THROTTLE_W + 2) + 3 * NUM_DOMAINS + 3;
-  localparam int DATA_OUT_W = NUM_CORES * (POWER_W + VID_W) + NUM_DOMAINS * (VID_W + RATIO_W) + DATA_W;
+  localparam int SOCKET_W = 4;
+  localparam int LINK_W = 16;
+  localparam int CONTROL_W = NUM_CORES * (THROTTLE_W + 2) + 3 * NUM_DOMAINS + 5;
+  localparam int DATA_OUT_W = NUM_CORES * (POWER_W + VID_W) + NUM_DOMAINS * (VID_W + RATIO_W) + DATA_W +
+      LINK_W;
 
   // Run lengths, in cycles
   localparam int RESET_CYCLES = 4;
@@ -57,7 +60,10 @@ module tb_gate;
   localparam logic [ADDR_W-1:0] PHASE_LOOP = 16'hC010;
   localparam logic [ADDR_W-1:0] PHASE_STATE = 16'hC100;
   localparam logic [ADDR_W-1:0] PHASE_HOLE = 16'hC10C;
-  localparam logic [ADDR_W-1:0] UNMAPPED = 16'hD000;
+  localparam logic [ADDR_W-1:0] SHARE_CTRL = 16'hD000;
+  localparam logic [ADDR_W-1:0] SHARE_PLATFORM = 16'hD004;
+  localparam logic [ADDR_W-1:0] SHARE_STRAPS = 16'hD020;
+  localparam logic [ADDR_W-1:0] UNMAPPED = 16'hE000;
 
   // Droop settings: reference 16 * BOOT_VID, trip points below it
   localparam int BOOT_VID = 50;
@@ -113,6 +119,16 @@ module tb_gate;
   logic o_pready;
   logic o_pslverr;
   logic o_irq;
+  logic [SOCKET_W-1:0] i_socket_id;
+  logic [SOCKET_W-1:0] i_socket_count;
+  logic i_share_strap;
+  logic o_link_tx_valid;
+  logic o_link_tx_sof;
+  logic [LINK_W-1:0] o_link_tx_data;
+  logic i_link_tx_ready;
+  logic i_link_rx_valid;
+  logic i_link_rx_sof;
+  logic [LINK_W-1:0] i_link_rx_data;
 
   wk_pcu u_dut (
       .i_clk           (i_clk),
@@ -153,7 +169,17 @@ module tb_gate;
       .o_prdata        (o_prdata),
       .o_pready        (o_pready),
       .o_pslverr       (o_pslverr),
-      .o_irq           (o_irq)
+      .o_irq           (o_irq),
+      .i_socket_id     (i_socket_id),
+      .i_socket_count  (i_socket_count),
+      .i_share_strap   (i_share_strap),
+      .o_link_tx_valid (o_link_tx_valid),
+      .o_link_tx_sof   (o_link_tx_sof),
+      .o_link_tx_data  (o_link_tx_data),
+      .i_link_tx_ready (i_link_tx_ready),
+      .i_link_rx_valid (i_link_rx_valid),
+      .i_link_rx_sof   (i_link_rx_sof),
+      .i_link_rx_data  (i_link_rx_data)
   );
 
   int cycle;
@@ -191,12 +217,14 @@ module tb_gate;
       o_cg_cmd_valid,
       o_pready,
       o_pslverr,
-      o_irq
+      o_irq,
+      o_link_tx_valid,
+      o_link_tx_sof
     };
   endfunction
 
   function automatic logic [DATA_OUT_W-1:0] data_outputs();
-    return {o_core_grant, o_ldo_vid, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata};
+    return {o_core_grant, o_ldo_vid, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata, o_link_tx_data};
   endfunction
 
   // Check every output between the edges
@@ -204,14 +232,15 @@ module tb_gate;
     if (check_known && $isunknown(control_outputs())) begin
       errors++;
       $error(
-          "gate: cycle %0d control output unknown: throttle %b stretch %b boost %b regulate %b vr %b cg %b pready %b pslverr %b irq %b",
+          "gate: cycle %0d control output unknown: throttle %b stretch %b boost %b regulate %b vr %b cg %b pready %b pslverr %b irq %b link %b%b",
           cycle, o_core_throttle, o_clk_stretch, o_core_boost_ack, o_ldo_regulate, o_vr_cmd_valid,
-          o_cg_cmd_valid, o_pready, o_pslverr, o_irq);
+          o_cg_cmd_valid, o_pready, o_pslverr, o_irq, o_link_tx_valid, o_link_tx_sof);
     end
     if (check_data_known && $isunknown(data_outputs())) begin
       errors++;
-      $error("gate: cycle %0d data output unknown: grant %h ldo vid %h vid %h ratio %h prdata %h",
-             cycle, o_core_grant, o_ldo_vid, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata);
+      $error(
+          "gate: cycle %0d data output unknown: grant %h ldo vid %h vid %h ratio %h prdata %h link %h",
+          cycle, o_core_grant, o_ldo_vid, o_vr_cmd_vid, o_cg_cmd_ratio, o_prdata, o_link_tx_data);
     end
 
     // LDO control stays disabled, so every core stays in bypass
@@ -389,6 +418,15 @@ module tb_gate;
     i_pstrb = '0;
     i_pprot = '0;
 
+    // Straps at 0, which are in error and keep sharing disabled, and the link idle
+    i_socket_id = '0;
+    i_socket_count = '0;
+    i_share_strap = 1'b0;
+    i_link_tx_ready = 1'b0;
+    i_link_rx_valid = 1'b0;
+    i_link_rx_sof = 1'b0;
+    i_link_rx_data = '0;
+
     // Reset from unknown state
     $display("gate: reset for %0d cycles from unknown state", RESET_CYCLES);
     #0.5;
@@ -404,9 +442,9 @@ module tb_gate;
     if (control_outputs() !== '0) begin
       errors++;
       $error(
-          "gate: control outputs not low after the first reset edge: throttle %b stretch %b boost %b regulate %b vr %b cg %b pready %b pslverr %b irq %b",
+          "gate: control outputs not low after the first reset edge: throttle %b stretch %b boost %b regulate %b vr %b cg %b pready %b pslverr %b irq %b link %b%b",
           o_core_throttle, o_clk_stretch, o_core_boost_ack, o_ldo_regulate, o_vr_cmd_valid,
-          o_cg_cmd_valid, o_pready, o_pslverr, o_irq);
+          o_cg_cmd_valid, o_pready, o_pslverr, o_irq, o_link_tx_valid, o_link_tx_sof);
     end
     wait_edges(RESET_CYCLES - 3);
     i_ldo_fault = ~LDO_FAULT_IN_RESET;
@@ -420,7 +458,7 @@ module tb_gate;
 
     // Read reset values
     check_read("ID", ID, 32'h574B_5043);
-    check_read("BUILD", BUILD, {4'd1, 4'd2, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
+    check_read("BUILD", BUILD, {4'd1, 4'd3, 8'(NUM_BINS), 8'(NUM_SITES), 8'(NUM_CORES)});
     check_read("IRQ_STATUS", IRQ_STATUS, 32'h0000_0000);
     check_read("IRQ_ENABLE", IRQ_ENABLE, 32'h0000_0000);
     check_read("SITE_CAL", SITE_CAL, 32'h1000_0000);
@@ -437,6 +475,9 @@ module tb_gate;
     check_read("STRETCH_WIDTH", STRETCH_WIDTH, 32'h0000_0040);
     check_read("PHASE_LOOP", PHASE_LOOP, 32'h0B06_0308);
     check_read("PHASE_STATE", PHASE_STATE, 32'h0000_0000);
+    check_read("SHARE_CTRL", SHARE_CTRL, 32'h0000_0000);
+    check_read("SHARE_PLATFORM", SHARE_PLATFORM, 32'h0000_0000);
+    check_read("SHARE_STRAPS", SHARE_STRAPS, 32'h0008_0200);
 
     // Read an unmapped region and the hole after the phase registers of site 0
     apb_read(UNMAPPED, data, error);

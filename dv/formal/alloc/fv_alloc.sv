@@ -32,6 +32,8 @@ module fv_alloc
   logic busy;
   budget_t grant_sum;
   budget_t budget;
+  budget_t pass_budget;
+  budget_t demand_sum;
   logic scaled;
   logic [ALLOC_CYCLES_W-1:0] cycles;
 
@@ -57,6 +59,8 @@ module fv_alloc
       .o_busy          (busy),
       .o_grant_sum     (grant_sum),
       .o_budget        (budget),
+      .o_pass_budget   (pass_budget),
+      .o_demand_sum    (demand_sum),
       .o_scaled        (scaled),
       .o_cycles        (cycles)
   );
