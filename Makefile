@@ -26,18 +26,22 @@ export CCACHE_NOHASHDIR ?= 1
 export SIM_CACHE ?= $(BUILD)/sim-cache
 
 TOP := wk_pcu
-BUILDS := default cores4 cores64 sites1 sites16 bins2 bins16
+BUILDS := default cores4 cores64 sites1 sites16 bins2 bins16 small sockets2
 ALLOC_CORES := 4 32 64
 
-# Parameters of each build, as NUM_CORES NUM_SITES NUM_BINS
-PARAMS_default := 32 8 8
-PARAMS_cores4 := 4 8 8
-PARAMS_cores64 := 64 8 8
-PARAMS_sites1 := 32 1 8
-PARAMS_sites16 := 32 16 8
-PARAMS_bins2 := 32 8 2
-PARAMS_bins16 := 32 8 16
-harness_defines = -DWK_NUM_CORES=$(word 1,$(PARAMS_$1)) -DWK_NUM_SITES=$(word 2,$(PARAMS_$1)) -DWK_NUM_BINS=$(word 3,$(PARAMS_$1))
+# Parameters of each build, as NUM_CORES NUM_SITES NUM_BINS NUM_SOCKETS. The small
+# build runs eight sockets and sockets2 runs two at the default sizes.
+PARAMS_default := 32 8 8 8
+PARAMS_cores4 := 4 8 8 8
+PARAMS_cores64 := 64 8 8 8
+PARAMS_sites1 := 32 1 8 8
+PARAMS_sites16 := 32 16 8 8
+PARAMS_bins2 := 32 8 2 8
+PARAMS_bins16 := 32 8 16 8
+PARAMS_small := 4 1 2 8
+PARAMS_sockets2 := 32 8 8 2
+harness_defines = -DWK_NUM_CORES=$(word 1,$(PARAMS_$1)) -DWK_NUM_SITES=$(word 2,$(PARAMS_$1)) \
+  -DWK_NUM_BINS=$(word 3,$(PARAMS_$1)) -DWK_NUM_SOCKETS=$(word 4,$(PARAMS_$1))
 
 RTL_SOURCES := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*.f rtl/builds/*.f rtl/*.vlt)
 HARNESS_SOURCES := $(wildcard dv/harness/*.cpp dv/model/*.cpp)

@@ -23,6 +23,14 @@ report_worst_slack -max
 report_worst_slack -min
 report_checks -path_delay max -format end -group_path_count 3
 
+# List every endpoint that misses hold, with the start of its worst path
+set misses [find_timing_paths -path_delay min -slack_max 0 -group_path_count 100000 -endpoint_path_count 1]
+puts "summary: $corner corner, [llength $misses] endpoints miss hold"
+foreach path $misses {
+  puts [format "hold miss %.1f ps, %s to %s" [expr {[$path slack] * 1e12}] \
+    [get_full_name [[[$path path] start_path] pin]] [get_full_name [$path pin]]]
+}
+
 # Show the LDO paths: the held VID into the sequencers and the droop bypass
 source [file join [file dirname [info script]] ldo_paths.tcl]
 report_ldo_paths summary:

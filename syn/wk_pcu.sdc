@@ -45,3 +45,8 @@ set_load 2.0 [all_outputs]
 # two-flop synchronizer, so no timing relation to the clock exists on them.
 set_false_path -from [get_ports i_therm_trip]
 set_false_path -from [get_ports {i_ldo_fault[*]}]
+
+# The socket straps are static: the specification has them hold still while
+# i_rst_n is high, so no path from them is timed. The coordinator reads them
+# directly in its socket range, which sits on the running sum's path.
+set_false_path -from [get_ports {i_socket_id[*] i_socket_count[*] i_share_strap}]
