@@ -505,3 +505,236 @@ The cases below were found while the trackers were built and verified.
        fits 16 bits.
      - The lane proof (``make formal``, ``phase``) checks the range, and its
        cover reaches -2**15.
+
+The cases below were found in the review of release 1.2 and fixed in release
+1.3.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - P-10
+     - At ``R = 64`` (391 and 195 kHz) a tracker declared lock after 2,613
+       to 8,646 cycles near its seed's frequency, off the tone, and then
+       requested stretch at the wrong phase. The lock counts were fixed
+       numbers of cycles while the filters scale with the tone, so a tone
+       not yet pulled in stayed in the good region for longer than the
+       count.
+     - high
+     - The lock and unlock counts are in units of ``2**LS`` cycles, with
+       ``LS = min(max(K - 6, 0), 8)``, and lock is gained only while ``F``
+       is clear of its clamp edges. The tones from 3.125 MHz up keep their
+       counts in cycles.
+     - ``tb_phase.51`` to ``.55`` and ``tb_phase_2.56`` lock tones from
+       3.125 MHz at ``R = 8`` down to 195 kHz at ``R = 64`` and fail on a
+       lock gained with ``F`` outside the lock band or windows that miss the
+       minimum. ``tb_phase.65`` and ``.66`` hold ``F`` at a clamp edge with
+       a tone beyond the range and expect no lock, and ``tb_phase.41`` to
+       ``.43`` switch the tone off before the seed and expect none. The
+       lower-tone ``stretch`` runs judge the same at the top level.
+   * - P-11
+     - At ``K = 10`` and above the integral step ``(e * 2**18) >> KIS``, with
+       ``KIS`` held at 31, rounded every positive step below 2**13 to 0 and
+       every negative one to -1 or less. ``F`` then either stood still with
+       a static phase error of about 16 degrees or ramped through the tone
+       at one unit per cycle, which left the vector in the good region for
+       about 26,000 cycles, long enough to pass a scaled lock count at 195
+       kHz. A bit-exact model of one tracker showed both.
+     - high
+     - The integrator ``Fx`` keeps 8 fraction bits below ``F`` and ``KIS``
+       goes up to 39.
+     - ``tb_phase.54``, ``.55`` and ``tb_phase_2.56`` at ``R = 64``.
+   * - P-12
+     - With its reset value, ``PHASE_RANGE`` reached half a bin spacing only
+       at ``R = 4`` and ``N = 128`` or more, so a tone half a bin off a bin
+       of a 64-sample block could not be reached. An absolute range wide
+       enough for that would let a tracker at ``R = 64`` and ``N = 4,096``
+       wander across hundreds of bins.
+     - medium
+     - ``RANGE`` is in 1/256 of the tracked bin's spacing, reset 256. The
+       range ``G = (RANGE * RECIP(R)) >> log2 N`` is formed at the seed by
+       an issue of its own on the shared multiplier, ahead of the seed.
+     - ``tb_phase.61`` to ``.64`` reach a tone half a bin spacing off with
+       the reset value at ``N = 64`` and 4,096, at ``R = 4`` and 64, and
+       check ``F`` within the range.
+   * - P-13
+     - The DC blocker at ``DCS = 8`` leads the 390 kHz tone by 32 degrees
+       and the 195 kHz tone by 52 degrees, and the loop locks to the
+       blocker's output, so the supply minimum falls outside a window of
+       ``W = 64`` even for a lock exactly on the tone.
+     - medium
+     - The blocker's shift is ``DS = min(DCS + LS, 15)``, which keeps its
+       lead below 4.6 degrees for every tone of the passband.
+     - ``tb_phase.51`` to ``.55`` and ``tb_phase_2.56`` expect ``Iv`` at
+       the blocker's gain with its shift grown with the base and judge the
+       windows against the minimum, and so do the lower-tone ``stretch``
+       runs at the top level.
+   * - P-14
+     - The top level kept a copy of the decimator's ratio register for the
+       trackers, equal to it only by an assertion.
+     - low
+     - ``wk_decim`` shows the ratio in force on ``o_ratio``, which the
+       trackers take.
+     - The lower-tone ``stretch`` runs, whose seeds take ``R`` from 8 to 64
+       and whose stretch is compared with the reference model at every edge.
+
+Budget sharing between sockets
+------------------------------
+
+The budget sharing of release 1.3 was reviewed in the same way before its
+RTL was written, by a reviewer who worked the protocol through by hand and
+with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
+4,000 cycles and a link latency within one period.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S-1
+     - Sharing disabled was the reset state, so a socket reset in
+       mid-operation came back uncapped. Sockets 0 and 1 hold 200 each,
+       socket 1 is reset, and its first pass grants its local 350, which
+       makes 550 against ``P`` = 400.
+     - high
+     - A strap selects sharing at reset. With it high the block leaves
+       every reset with sharing enabled and ``S = F``, ``F`` resetting to a
+       build parameter, and only a register write disables sharing. The
+       socket ID and count are straps too.
+     - ``small.share_member_reset.1`` and ``small.share_coord_reset.1``
+       (reset) and ``.2`` (disable), with the platform sum checked at every
+       edge.
+   * - S-2
+     - A retry reused the sequence number. The member applied grant 3
+       (300) and its answer was in flight, the member restarted, the
+       coordinator's retry of 3 crossed the answer, which cleared the
+       outstanding grant, the retry was applied, and the member's report of
+       none then set ``C_1`` = 100 while socket 0 was raised to 300.
+     - high
+     - Every grant has a new sequence number, retries included. Only a
+       report that answers the newest grant lowers ``C_s`` to
+       ``max(F, H)``, and any other report keeps the pending value.
+     - The protocol model's run ``fault-retry-same-seq`` (``make model``)
+       and ``small.share_s2_retry_reset.1``.
+   * - S-3
+     - The start quiet time used the present contact timeout. A member
+       holding a grant with a 40-period timeout behind a cut link kept 300
+       until period 40.5, while a restarted coordinator with a 4-period
+       timeout raised socket 0 to 300 at period 8.
+     - high
+     - The start quiet time is the largest timeout that a grant can carry
+       plus three periods.
+     - ``small.share_s3_start_quiet.1``, and the model's run
+       ``fault-start-no-fall``.
+   * - S-4
+     - A quiet time of the timeout plus two periods ignored the allocation
+       pass. A member timing out a cycle after the capping unit sampled
+       ``S`` kept its grants a further period and a pass, about 1,009 cycles
+       past the reclaim.
+     - high
+     - The quiet time is the timeout plus three periods, counted from the
+       grant's last beat accepted at the port, and ``H`` counts a pass in
+       progress.
+     - ``small.share_s4_fall_after_pass.1``, with the platform checker at
+       every edge, and the model's run ``fault-quiet-no-fall``.
+   * - S-5
+     - The socket count could change at run time. Raising it from 2 to 3
+       added ``C_2 = F`` with ``C_0 + C_1`` already at ``P``, and lowering
+       it dropped a socket that still held its share.
+     - high
+     - The socket count is a strap.
+     - ``small.sockets.1`` and ``small.share_counts.1`` (1 socket),
+       ``sockets2.sockets.3`` (2) and ``small.share_exact.1`` (8), and lint
+       and test of the ``sockets2`` build (``NUM_SOCKETS`` = 2).
+   * - S-6
+     - Adaptation in three epochs could not be met: the report's wait, the
+       coordinator's epoch, the decrease's round trip and an increase held
+       to the next epoch took about 3.3 epochs at 10 periods.
+     - medium
+     - An increase cut short by the headroom is issued again as soon as an
+       answer frees budget. The figure holds at the default epoch with the
+       fabric's latency at most a period.
+     - ``small.share_adapt.1`` measures the adaptation figure, and
+       ``small.share_held_increase.1`` the issue on an answer.
+   * - S-7
+     - Reclaim and start set ``C_s`` to the coordinator's ``F`` while a
+       member fell to its own. With floors 100 and 200, a reclaimed member
+       holding 200 and socket 0 at 300 made 500.
+     - medium
+     - Grants carry the coordinator's ``F``, and a member falls to the
+       lower of its own and the granted ``F``. Reclaim sets
+       ``C_s = max(F, F_s)``. A mismatch is logged and interrupts, and a
+       higher floor that is never heard is outside the guarantee, which
+       the specification says.
+     - ``small.share_floors.1``: the mismatch event and interrupt, and the
+       platform sum within ``P``.
+   * - S-8
+     - With the coordinator-to-member direction cut, reports kept the
+       socket in contact while its grant was retried for ever, so ``C_1``
+       stayed at 200 after the member fell to 100, and 100 was never lent.
+     - medium
+     - A socket leaves contact when a grant goes unanswered for the loss
+       time or eight in a row are unanswered, whichever direction is cut.
+       After the quiet time it is reclaimed, and it returns to contact only
+       by answering a probe of ``F``.
+     - ``small.share_contact.1`` to ``.3`` (both directions, toward socket
+       0 and away from it) with the excess lent within the contact-loss
+       figure, and ``small.share_cuts.1`` with the return after the cut
+       heals.
+
+The protocol model (``make model``) found four more cases in the rules as
+first written, each with a member's report that the link held while the
+member fell or the coordinator restarted. The specification gives each
+sequence in its subsection "Protocol model".
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 7 30 27
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S-9
+     - A held answer from before a socket's reclaim set ``C_0`` = 2 after
+       ``P`` had been lowered to 2, so the sum of ``C`` was 3.
+     - high
+     - In ``OUT`` a report, an answer too, leaves ``C_s`` as it is.
+     - ``small.share_cx_out_answer.1`` and the model's run
+       ``fault-out-answer-hold``.
+   * - S-10
+     - After a coordinator restart, a member's report naming a grant from
+       before its fall answered a new raise, and ``C_0`` fell to 1 with the
+       raise in flight.
+     - high
+     - A member's fall clears its applied bit, so no later report names a
+       grant from before it.
+     - ``small.share_cx_restart_report.1`` and the model's run
+       ``fault-fall-keeps-ack``.
+   * - S-11
+     - A report sent before a member's fall returned its socket to contact
+       while the member lagged, and after a raise and a retry a lagging
+       report was taken as an answer.
+     - high
+     - The first report taken after a reclaim, or after the start quiet
+       time, does not return the socket to contact.
+     - The model's run ``fault-first-report-returns``. With 4-bit numbers
+       the sequence needs eight probes lost in a row, which no top-level
+       test runs.
+   * - S-12
+     - Probe numbers advanced while a socket was out of contact, so a
+       report of an old probe answered a new one after the numbers wrapped.
+     - high
+     - Every probe of one spell out of contact carries the same number.
+     - ``small.share_cx_probe_number.1`` and the model's run
+       ``fault-probe-new-number``.

@@ -9,8 +9,9 @@ cores once every control period, and steps each domain's voltage and frequency
 through a regulator and a clock generator in a safe order. From release 1.1 it
 also drives the integrated LDO of every core, which can hold the core below
 its domain's rail, and from release 1.2 it can stretch the clock of a
-domain in phase with a supply resonance that it tracks. Software programs and
-observes it through an APB4 slave.
+domain in phase with a supply resonance that it tracks. From release 1.3 the
+blocks of several sockets can share one platform power budget over a
+sideband link. Software programs and observes it through an APB4 slave.
 
 This document specifies what you see at the ports and in the registers. It is
 complete enough to write a reference model from. Names in ``code`` are port,
@@ -40,6 +41,14 @@ Parameters
      - 8
      - 2, 8, 16
      - Goertzel bins per site.
+   * - ``NUM_SOCKETS``
+     - 8
+     - 2, 8
+     - Entries of the coordinator's table. The socket count is at most this.
+   * - ``SHARE_FLOOR_RESET``
+     - 1,000
+     - 0 to 2**22 - 1
+     - Reset value of the floor ``F``, in power units.
 
 The number of domains (8), operating levels (8) and activity classes per core
 (4) is fixed. At ``NUM_CORES = 4`` the cores sit in domains 0, 2, 4 and 6, and
@@ -49,7 +58,8 @@ Ports
 -----
 
 Every port is synchronous to ``i_clk`` except ``i_therm_trip`` and
-``i_ldo_fault``. Arrays are
+``i_ldo_fault``, and the straps ``i_socket_id``, ``i_socket_count`` and
+``i_share_strap``, which are static. Arrays are
 packed, element 0 in the least significant bits.
 
 .. list-table::
@@ -207,6 +217,46 @@ packed, element 0 in the least significant bits.
      - out
      - 1
      - Interrupt, active high, level.
+   * - ``i_socket_id``
+     - in
+     - 4
+     - Strap, this block's socket ID. Socket 0 runs the coordinator.
+   * - ``i_socket_count``
+     - in
+     - 4
+     - Strap, the number of sockets, 1 to ``NUM_SOCKETS``.
+   * - ``i_share_strap``
+     - in
+     - 1
+     - Strap, sharing enabled at reset.
+   * - ``o_link_tx_valid``
+     - out
+     - 1
+     - Link transmit beat valid.
+   * - ``o_link_tx_sof``
+     - out
+     - 1
+     - First beat of a frame.
+   * - ``o_link_tx_data``
+     - out
+     - 16
+     - Link transmit beat.
+   * - ``i_link_tx_ready``
+     - in
+     - 1
+     - The link accepts the beat.
+   * - ``i_link_rx_valid``
+     - in
+     - 1
+     - Link receive beat valid. There is no back-pressure.
+   * - ``i_link_rx_sof``
+     - in
+     - 1
+     - First beat of a frame.
+   * - ``i_link_rx_data``
+     - in
+     - 16
+     - Link receive beat.
 
 No output depends combinationally on an input.
 
@@ -218,7 +268,8 @@ edge, every register of the block takes its reset value at that edge. The
 inputs are then ignored, and the following outputs are low: ``o_pready``,
 ``o_pslverr``, ``o_vr_cmd_valid``, ``o_cg_cmd_valid``, ``o_core_throttle``,
 ``o_clk_stretch``, ``o_core_boost_ack``, ``o_core_grant``, ``o_ldo_regulate``,
-``o_ldo_vid`` and ``o_irq``. No
+``o_ldo_vid``, ``o_irq``, ``o_link_tx_valid``, ``o_link_tx_sof`` and
+``o_link_tx_data``. No
 port accepts a transfer while in reset, so a regulator or clock-generator
 response that arrives during reset is lost, and a command that was valid when
 reset was asserted is withdrawn.
@@ -1227,7 +1278,9 @@ active ``BUDGET_CEIL`` (the ceiling ``C``) and the trip ``o_trip``.
 The binding input names what sets the budget: 4 for the trip, 0 for the
 ceiling when no enabled output is below ``C``, or else the lowest-numbered
 enabled limiter whose output equals the budget (1 for limiter 0, 2 for
-limiter 1, 3 for limiter 2). With every limiter disabled, which is the reset
+limiter 1, 3 for limiter 2). While sharing is enabled the budget is the
+lower of this one and the share ``S``, and the binding input is 5 when
+``S`` is below it (see `Member`_). With every limiter disabled, which is the reset
 state, the budget is ``BUDGET_CEIL``. A ceiling or an ``EMERGENCY`` applied at
 edge ``s``, and a trip that is set after edge ``s``, are therefore used by the
 allocation pass that starts in the next cycle. A new limiter output, from edge
@@ -1774,6 +1827,9 @@ path, its five-edge bound and the throttle do not change.
 prediction is requested, and the block behaves as release 1.1 at every port
 and register outside the phase region, except that ``BUILD`` reads release
 1.2, bit 12 of ``IRQ_ENABLE`` can be written, and 0xC000 is mapped.
+From release 1.3 ``PHASE_RANGE`` holds the clamp range in fractions of the
+tracked bin's spacing, with a reset value of 256 (one bin spacing), where
+release 1.2 held an absolute increment.
 
 Each site has one tracker. It takes the site's spectrum input (see
 `Spectrum input`_) at the full 400 MHz rate, removes the supply level with a
@@ -1807,7 +1863,7 @@ changes nothing, so the loop settings never change under a running tracker.
      - Meaning
    * - ``DCS``
      - 8
-     - pole of the DC blocker, ``1 - 2**-DCS``
+     - shift of the DC blocker's pole at ``K`` up to 6
    * - ``LPO``
      - 3
      - low-pass shift above the base ``K``
@@ -1818,8 +1874,9 @@ changes nothing, so the loop settings never change under a running tracker.
      - 11
      - integral shift above ``2 K``
    * - ``RANGE``
-     - 4,194,304
-     - largest distance of ``F`` from its seed, 2**32 a turn per cycle
+     - 256
+     - largest distance of ``F`` from its seed, 1/256 of the tracked bin's
+       spacing
    * - ``AMP``
      - 1,024
      - amplitude threshold on ``Iv``
@@ -1828,7 +1885,7 @@ changes nothing, so the loop settings never change under a running tracker.
      - cycles after a preload before a tracker may start
    * - ``LOCKN``, ``UNLOCKN``
      - 1,024, 512
-     - consecutive cycles to gain and to lose lock
+     - cycles to gain and to lose lock, in units of ``2**LS`` cycles
    * - ``W``
      - 64
      - window width, ``W / 256`` of a turn
@@ -1858,15 +1915,17 @@ Tracker state
 ~~~~~~~~~~~~~
 
 Each tracker ``s`` has the following registers, all 0 after reset:
-the DC blocker's previous input ``xp``, state ``y`` and output ``b``, the
-settle count ``n`` (saturating at 65,535), the state ``st`` (``IDLE``,
-``SEED`` or ``TRACK``), the seed bin ``j``, the seed word ``sw`` and ratio
-``sr``, the seed-issued flag ``si``, the seed ``F0``, the base ``K``, the
-bounds ``lo`` and ``hi``, the lock bit ``lk`` and its count ``c``, the table
+the DC blocker's previous input ``xp``, state ``y``, output ``b`` and shift
+``DS``, the settle count ``n`` (saturating at 65,535), the state ``st`` (``IDLE``,
+``SEED`` or ``TRACK``), the seed bin ``j``, the seed word ``sw``, ratio
+``sr`` and block length ``sn``, the issue count ``si`` (0 to 2), the range
+``G``, the seed ``F0``, the base ``K``, the bounds ``lo`` and ``hi``, the
+lock bit ``lk`` and its count ``c``, the table
 values ``cv`` and ``sv``, the products ``mi`` and ``mq``, the filters ``I``
 and ``Q``, the normalization stages ``m1``, ``q1``, ``z2``, ``k2`` and
-``q2``, the error ``e``, the proportional term ``P``, the increment ``F``,
-the step ``D``, the phase ``θ``, the lead ``LD`` and the request ``rq``.
+``q2``, the error ``e``, the proportional term ``P``, the integrator ``Fx``
+(40 bits, 8 of them fraction bits), the step ``D``, the phase ``θ``, the
+lead ``LD`` and the request ``rq``. The increment is ``F = Fx >> 8``,
 ``Iv = I >> 10`` and ``Qv = Q >> 10``.
 
 In a cycle, with the values before the edge that ends it:
@@ -1881,19 +1940,31 @@ In a cycle, with the values before the edge that ends it:
 - The word of bin ``k`` is the word carried by that bin's last result (see
   `Results`_), 0 before the first one. ``R`` is the ratio that the
   decimator uses in the cycle (see `Decimated samples`_).
+- ``BLOCK_LOG`` is the block length in force in the cycle (see `Blocks`_
+  and ``SPEC_ACTIVE``).
 - The tracker is settled when ``n >= SETTLE``.
-- Lock is good when ``Iv > 0``, ``8 |Qv| < Iv`` and ``Iv >= AMP``, and bad
-  when ``Iv <= 0``, ``4 |Qv| >= Iv`` or ``2 Iv < AMP``.
+- ``F`` is clear of its edges when ``lo < F < hi``.
+- Lock is good when ``Iv > 0``, ``8 |Qv| < Iv``, ``Iv >= AMP`` and ``F`` is
+  clear of its edges, and bad when ``Iv <= 0``, ``4 |Qv| >= Iv`` or
+  ``2 Iv < AMP``.
 - The effective shifts are ``LPS = min(K + LPO, 31)``,
-  ``KPS = min(K + KPO, 31)`` and ``KIS = min(2 K + KIO, 31)``.
+  ``KPS = min(K + KPO, 31)`` and ``KIS = min(2 K + KIO, 39)``.
+- The count scale is ``LS = min(max(K - 6, 0), 8)``, and the lock and unlock
+  counts are ``LT = LOCKN * 2**LS`` and ``UT = UNLOCKN * 2**LS``.
 
 DC blocker
 ~~~~~~~~~~
 
-At every edge, when ``act`` is 0 the blocker is held preloaded:
-``xp = x``, ``y = 0``, ``b = 0`` and ``n = 0``. When ``act`` is 1:
+At every edge ``DS`` becomes ``min(DCS + LS, 15)``, so the pole
+``1 - 2**-DS`` moves towards 1 as the base grows. The blocker leads a tone
+of increment ``F`` by about ``atan(2**-DS * 2**32 / (2 pi F))``, and
+growing ``DS`` with the base keeps that lead below 4.6 degrees at
+``DCS = 8`` for every tone of the passband, where a fixed pole would lead
+the 195 kHz tone by 52 degrees. When ``act`` is 0 the blocker is held
+preloaded: ``xp = x``, ``y = 0``, ``b = 0`` and ``n = 0``. When ``act`` is
+1:
 
-- ``y`` becomes ``y + 256 (x - xp) - (y >> DCS)``,
+- ``y`` becomes ``y + 256 (x - xp) - (y >> DS)``,
 - ``xp`` becomes ``x``,
 - ``b`` becomes ``y >> 8`` (the old ``y``) saturated to -2,048 to 2,047,
 - ``n`` becomes ``n + 1``.
@@ -1908,18 +1979,26 @@ Start, run and stop
 
 At every edge the tracker first forms the next lock bit ``lk'``: 0 when
 ``act`` is 0 or ``st`` is not ``TRACK``; otherwise, with ``lk`` 0, 1 when
-lock is good and ``c + 1 >= LOCKN``; with ``lk`` 1, 0 when lock is bad and
-``c + 1 >= UNLOCKN``; otherwise ``lk``. The count ``c`` becomes 0 when
+lock is good and ``c + 1 >= LT``; with ``lk`` 1, 0 when lock is bad and
+``c + 1 >= UT``; otherwise ``lk``. The count ``c`` becomes 0 when
 ``lk'`` differs from ``lk`` or ``st`` is not ``TRACK``. Otherwise, with
 ``lk`` 0 it becomes ``c + 1`` when lock is good and 0 when it is not, and
 with ``lk`` 1 it becomes ``c + 1`` when lock is bad and ``c - 1`` when it is
-not, stopping at 0. It saturates at 65,535. A locked tracker therefore loses
-lock once its bad cycles outnumber the others by ``UNLOCKN``, also when a
+not, stopping at 0. It saturates at 2**24 - 1. A locked tracker therefore
+loses lock once its bad cycles outnumber the others by ``UT``, also when a
 tone that has moved away beats through the good region once a beat period.
 
-The state then changes as follows. A start, or a restart, loads
-``j`` with the best bin, ``sw`` with its word and ``sr`` with ``R``, and sets
-``st = SEED`` and ``si = 0``.
+The counts grow with the base because a tone that the loop has not pulled
+in passes through the good region in a time that grows with its period, and
+``F`` must stay clear of its edges because a tone beyond the range holds
+``F`` at an edge, from where it can pass through the good region arbitrarily slowly.
+Up to ``K = 6``, which takes in every tone from 3.125 MHz up, the counts
+are in cycles as in release 1.2. With ``RANGE`` 0, ``F`` is never clear of
+its edges, so no tracker gains lock.
+
+The state then changes as follows. A start, or a restart, loads ``j`` with
+the best bin, ``sw`` with its word, ``sr`` with ``R`` and ``sn`` with
+``BLOCK_LOG``, and sets ``st = SEED`` and ``si = 0``.
 
 1. When ``act`` is 0, ``st`` becomes ``IDLE``.
 2. In ``IDLE``, the tracker starts when the site is flagged and the tracker
@@ -1936,7 +2015,7 @@ restarts on another flagged bin, or stops.
 At every edge after which ``st`` is not ``TRACK``, and at the edge that
 takes a seed, ``cv``, ``sv``, ``mi``, ``mq``, ``I``, ``Q``, ``m1``, ``q1``,
 ``z2``, ``k2``, ``q2``, ``e``, ``P``, ``D`` and ``θ`` become 0, and so does
-``F`` except as the seed sets it.
+``Fx`` except as the seed sets it.
 
 Seed
 ~~~~
@@ -1945,21 +2024,27 @@ One multiplier serves every tracker. A slot count ``k`` runs from 0 to
 ``NUM_SITES - 1`` and back to 0, one step per edge, starting at 0 after
 reset. In a cycle ``t`` with ``k = s``, tracker ``s`` has the multiplier:
 
-- When ``st`` is ``SEED`` and ``si`` is 0, it issues its seed and ``si``
+- When ``st`` is ``SEED`` and ``si`` is 0, it issues its range and ``si``
   becomes 1. At edge ``t + 5``, provided the tracker has neither stopped
-  nor restarted since and does neither at that edge, ``F0`` becomes
+  nor restarted since and does neither at that edge, ``G`` becomes
+  ``(RANGE * RECIP(sr)) >> sn``, which is ``RANGE / 256`` of the bin
+  spacing ``2**32 / (sr * 2**sn)``.
+- When ``st`` is ``SEED`` and ``si`` is 1, it issues its seed and ``si``
+  becomes 2. At edge ``t + 5``, with the same proviso, ``F0`` becomes
   ``(sw * RECIP(sr)) >> 16`` (the seed ``sw * 2**8 / R`` in turns per
-  cycle), and at that edge ``F = F0``,
-  ``K = clz(F0)``, ``lo = max(F0 - RANGE, 0)``,
-  ``hi = min(F0 + RANGE, 2**32 - 1)`` and ``st = TRACK``.
+  cycle), and at that edge ``Fx = F0 * 256``, ``K = clz(F0)``,
+  ``lo = max(F0 - G, 0)``, ``hi = min(F0 + G, 2**32 - 1)`` and
+  ``st = TRACK``.
 - Otherwise it issues its lead, and at edge ``t + 5`` ``LD`` becomes
   ``((7 + L) * F) mod 2**32``, with ``L`` and ``F`` as they were in cycle
   ``t``.
 
-``LD`` is not cleared by a stop or a restart. A restart at the edge that
+The multiplier forms ``(RANGE * 2**(16 - sn) * RECIP(sr)) >> 16`` for the
+range, which equals ``G`` exactly and is below 2**32. ``G``, ``LD`` and
+``K`` are not cleared by a stop or a restart. A restart at the edge that
 ends an issue cycle wins, so ``si`` is 0 after it and the new bin gets its
-own seed. A tracker takes its seed at most ``NUM_SITES + 5`` edges after it
-starts.
+own range and seed. A tracker takes its seed at most ``2 NUM_SITES + 5``
+edges after it starts.
 
 Loop
 ~~~~
@@ -1974,7 +2059,7 @@ At every edge at which ``st`` is ``TRACK`` before and after the edge, with
 - ``z2 = (m1 = 0)``, ``k2 = msb(m1)`` (0 when ``m1`` is 0), ``q2 = q1``,
 - ``e = 0`` when ``z2``, otherwise ``(q2 * 2**14) >> k2``,
 - ``P = (e * 2**18) >> KPS``,
-- ``F = min(max(F + ((e * 2**18) >> KIS), lo), hi)``,
+- ``Fx = min(max(Fx + ((e * 2**26) >> KIS), lo * 256), hi * 256 + 255)``,
 - ``D = (F + P) mod 2**32``,
 - ``θ = (θ + D) mod 2**32``.
 
@@ -1985,7 +2070,17 @@ filters settle at ``Iv ≈ 255.5 A cos(θ - φ)`` and
 ``Qv ≈ 255.5 A sin(θ - φ)``. The error ``-Q`` normalized by the leading one
 of ``max(|I|, |Q|)`` keeps the loop gain within a factor of two near lock
 and bounded at any phase, and the shifts follow the base ``K`` of the seed,
-so the loop bandwidth scales with the tone.
+so the loop bandwidth scales with the tone. The 8 fraction bits of ``Fx``
+keep the integral step exact down to the R = 64 tones, where ``KIS``
+exceeds 31.
+
+The lock band of a tracker is ``|F - f| < 2**(30 - KPS) + 2**28 / LT``,
+with ``f`` the tone in the units of ``F``. While lock is good, ``|e|`` is
+about 2**12 at most, so the step ``D`` differs from ``F`` by up to
+``2**(30 - KPS)``, and a phase that stays within the good region (0.04 of
+a turn) for ``LT`` cycles has a step less than ``2**28 / LT`` from the
+tone. A tracker that gains lock with ``F`` outside its lock band has
+locked falsely.
 
 ``θ`` in cycle ``t`` belongs to the sensor code presented in cycle ``t - 4``
 (and sampled at the edge that ends it),
@@ -2046,6 +2141,660 @@ Requests that meet
        ``ENABLE`` first, then write the loop settings.
    * - Predicted request and level 2 on one domain
      - ``o_clk_stretch`` is high. The two terms are ORed.
+
+Budget sharing between sockets
+------------------------------
+
+A platform of up to ``NUM_SOCKETS`` sockets, each with its own Winkler-PCU,
+has one platform power budget ``P``. From release 1.3 the blocks can divide
+``P`` among the sockets by weighted max-min over their demands, so that a
+socket that needs little lends its excess to the others. The blocks exchange
+fixed-length frames over a sideband link, and at no edge can the sockets'
+grants together exceed ``P``, whatever the link loses.
+
+Every block has a member. The block whose socket ID is 0 also runs the
+coordinator, which talks to its own member through an internal loopback. All
+quantities below are in the budget's power units. ``S``, ``H``, ``D``, ``F``,
+``C_s``, targets and grant values are 22-bit values, ``P`` is 25 bits and a
+weight ``W`` is 8 bits, with 0 allowed.
+
+With sharing disabled, the reset state when ``i_share_strap`` is low, the
+block behaves as release 1.2 at every port and register, except that
+``BUILD`` reads release 1.3, bits 13 and 14 of ``IRQ_ENABLE`` can be
+written, the sharing region at 0xD000 is mapped, and ``o_link_tx_valid`` is
+low.
+
+Straps and enable
+~~~~~~~~~~~~~~~~~
+
+``i_socket_id``, ``i_socket_count`` and ``i_share_strap`` are static straps.
+They must hold still while ``i_rst_n`` is high, and the block reads them
+directly. The straps are in error when ``i_socket_count`` is 0 or above
+``NUM_SOCKETS``, or ``i_socket_id`` is not below ``i_socket_count``.
+
+``SHARE_CTRL.ENABLE`` enables the member and, at socket 0, the coordinator.
+It resets to 1 when ``i_share_strap`` is high and the straps are not in
+error, and to 0 otherwise. A socket whose strap is high therefore leaves
+every reset with sharing enabled and ``S = F``, and is never uncapped after a
+reset in mid-operation. Software can clear ``ENABLE`` at any time and set it
+while the straps are not in error and ``P`` is at least ``i_socket_count``
+times ``F``. A write that sets it otherwise completes with ``PSLVERR``.
+
+The edge that sets ``ENABLE``, and the last reset edge when it resets to 1,
+is the start edge of the member and the coordinator. The block acts at an
+edge on ``ENABLE`` as it reads in the cycle that the edge ends, so at the edge
+that clears ``ENABLE`` the member and the coordinator act a last time. From
+the next edge they stop, no new frame is started, and the frame that is being
+sent is completed. While sharing is disabled the member, the receiver, the
+waiting report and the grant slots are held in their start state, and
+``SHARE_MEMBER`` reads 0. The receiver ignores ``i_link_rx_valid``, and a
+frame that is open when sharing is disabled is discarded without being
+counted. The counters keep their values until the next start edge.
+
+Disabling sharing takes ``S`` out of the budget at the next edge. Software
+must do so only with the platform's consent, for example after setting
+``BUDGET_CEIL`` to ``F``, because the coordinator counts a disabled member at
+its floor once the member has been out of contact for the quiet time.
+
+Link
+~~~~
+
+The link port is synchronous to ``i_clk``. The transmit side carries one
+16-bit beat per cycle with ``o_link_tx_valid`` and ``i_link_tx_ready``, and
+the receive side takes one beat in every cycle in which ``i_link_rx_valid``
+is high, with no back-pressure. ``o_link_tx_sof`` and ``i_link_rx_sof`` mark
+the first beat of a frame.
+
+A frame has seven beats. Beat 0 carries the header, beats 1 to 5 carry an
+80-bit payload, beat ``k + 1`` holding payload bits ``[16k+15:16k]``, and
+beat 6 carries the CRC.
+
+.. list-table:: Header, beat 0
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - [15:12]
+     - ``TYPE``
+     - 1 ``REPORT``, 2 ``GRANT``
+   * - [11:8]
+     - ``SRC``
+     - socket ID of the sender
+   * - [7:4]
+     - ``DST``
+     - socket ID of the receiver
+   * - [3:0]
+     - ``SEQ``
+     - in a ``GRANT``, its sequence number; in a ``REPORT``, the sequence
+       number of the last grant that the member applied
+
+.. list-table:: Payload of a ``REPORT``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [21:0]
+     - ``H``
+   * - [43:22]
+     - ``D``
+   * - [65:44]
+     - ``F`` of the member
+   * - [73:66]
+     - ``W``
+   * - [74]
+     - ``ACK``, 1 when the member has applied a grant since its start edge
+       (``SEQ`` is then valid)
+   * - [79:75]
+     - 0
+
+.. list-table:: Payload of a ``GRANT``
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - [21:0]
+     - ``VALUE``, the share granted
+   * - [43:22]
+     - ``F`` of the coordinator
+   * - [49:44]
+     - ``T``, the contact timeout in control periods
+   * - [79:50]
+     - 0
+
+The CRC is CRC-16 with the polynomial 0x1021 and the initial value 0xFFFF,
+computed over beats 0 to 5, most significant bit of beat 0 first, with no
+reflection and no final XOR. A receiver that runs the same CRC over all
+seven beats obtains 0.
+
+Receiving
+~~~~~~~~~
+
+A beat with ``i_link_rx_sof`` high opens a frame. When a frame is already
+open it is dropped as short. Beats with ``i_link_rx_valid`` low are ignored,
+so a frame may arrive with gaps. A beat without ``i_link_rx_sof`` while no
+frame is open is discarded, and the first such beat after a frame or a start
+edge counts as one short frame. A short frame is counted at the edge that
+ends the cycle after the beat that shows it. When the seventh beat of an
+open frame arrives in cycle ``n`` the frame is judged, and at the edge that
+ends cycle ``n + 1`` it is either taken or dropped and counted, by the first
+rule that it fails:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Order
+     - Rule
+     - Counter
+   * - 1
+     - the CRC over the seven beats is 0
+     - ``SHARE_DROP_CRC``
+   * - 2
+     - ``TYPE`` is ``REPORT`` at socket 0, or ``GRANT`` at any other socket
+     - ``SHARE_DROP_TYPE``
+   * - 3
+     - ``DST`` is the socket's ID
+     - ``SHARE_DROP_DEST``
+   * - 4
+     - ``SRC`` is below ``i_socket_count``, and is 0 in a ``GRANT`` and not 0
+       in a ``REPORT``
+     - ``SHARE_DROP_SRC``
+
+A frame that passes every rule is counted in ``SHARE_RX_FRAMES`` and
+delivered to the member (a ``GRANT``) or the coordinator (a ``REPORT``) at
+that edge. Socket 0 takes no ``GRANT`` from the port, because its member is
+served by the loopback. Short frames are counted in ``SHARE_DROP_SHORT``.
+Every counter is 16 bits, saturates at 65,535, and is cleared by reset and
+at every start edge.
+
+Transmitting
+~~~~~~~~~~~~
+
+A frame starts at an edge at which the transmitter is idle and a frame is
+waiting. Its fields are taken at that edge from the values of the cycle that
+the edge ends, and beat 0 is presented in the next cycle. ``o_link_tx_valid``
+then stays high until beat 6 is accepted, each beat is held while
+``i_link_tx_ready`` is low, and the next beat follows in the cycle after a
+beat is accepted. A frame is sent at the edge at which its beat 6 is
+accepted, where ``SHARE_TX_FRAMES`` counts it, and the transmitter is idle
+again from that edge, so the next frame can start at that same edge. Back-pressure can last any number of cycles, and
+nothing times out on it.
+
+A member at a socket other than 0 has one waiting report. The coordinator
+has one grant slot per destination and a queue of the slots in the order in
+which they were filled. A grant issued to a socket whose slot still waits
+replaces the waiting grant and keeps its place in the queue. When a report
+and a grant both wait, they are sent in turn. At socket 0 the member's
+reports and the grants to socket 0 take the loopback instead: a report
+requested at edge ``e`` reaches the coordinator at edge ``e + 1`` with the
+values of the cycle that ``e + 1`` ends, and a grant to socket 0 issued at
+edge ``e`` is taken by the member at edge ``e + 1``, which is also the edge
+at which it counts as sent. The loopback is not counted. A grant frame sent
+at the edge of a loopback delivery counts as sent for the coordinator's
+timers one edge later, because the coordinator takes one sent grant per
+edge.
+
+Reset drops ``o_link_tx_valid`` at once, and a frame cut by a reset is a
+short frame at its receiver.
+
+Member
+~~~~~~
+
+The member keeps the share ``S``, the number of the last grant it applied,
+with a valid bit, the ``F`` that grant carried, a contact state and a
+contact timer. At its start edge ``S = F``, no grant is applied, the state is
+``NONE`` and the timer is stopped. While sharing is disabled ``S`` follows
+``F``.
+
+While sharing is enabled, the package budget of the capping unit is the
+lower of the release 1.2 budget (see `Budget`_) and ``S``, and the binding
+input is 5 when ``S`` is below the release 1.2 budget.
+
+The hold ``H`` is the largest of ``S``, the budget of the allocation pass
+whose grants are in force (``ALLOC_BUDGET``) and the budget sampled by a pass
+in progress. ``H`` bounds the sum of the grants at ``o_core_grant`` now and
+until the next ``S`` has been applied by a pass. The demand ``D`` is the
+lower of the sum of the cores' demands ``d`` of the pass whose grants are in
+force and the release 1.2 budget. Both are registers and are 0 in the cycle
+after reset. At every edge ``H`` takes the largest of the ``S`` that the edge
+sets and the two budgets of the cycle that the edge ends, so that a report
+never names a grant whose ``S`` its ``H`` lacks, and ``D`` takes the lower of
+the demand sum and the release 1.2 budget of that cycle.
+
+A ``GRANT`` taken at edge ``g`` acts as follows:
+
+- When no grant has been applied since the start edge, or its ``SEQ``
+  differs from the last applied, ``S`` becomes its ``VALUE`` at edge ``g``,
+  and its ``SEQ`` and ``F`` are kept. A grant with the same ``SEQ`` changes
+  neither ``S`` nor what is kept.
+- Either way the contact timer restarts at edge ``g`` with ``T * 4,000``
+  cycles, the state becomes ``CONTACT``, and an answer is owed. A grant that
+  ends the ``LOST`` state raises a ``MEMBER_REGAINED`` event.
+- The answer is requested one edge after the first allocation pass that
+  samples its budget in a cycle after edge ``g`` registers its grants, at
+  the edge that ends the pass's done cycle. ``H`` then holds that pass's
+  budget in place of the earlier one.
+
+A report is also requested at every ``SHARE_EPOCH``-th period strobe edge
+after the start edge. Requests made while a report waits are merged with
+it. A request at the edge at which the waiting report's frame starts is not
+merged, because that frame carries the values from before the request, and
+waits for the next frame. A report carries ``H``, ``D``, ``W`` and ``F`` of
+the cycle in which its frame starts (see `Transmitting`_), with ``ACK`` and
+``SEQ`` naming the last applied grant.
+
+When the contact timer, running in ``CONTACT``, reaches 0 at edge ``x``,
+``S`` becomes the lower of the member's ``F`` and the ``F`` of the last
+applied grant at edge ``x``, the state becomes ``LOST``, a ``MEMBER_LOST``
+event is raised and ``IRQ_STATUS.SHARE_CONTACT`` is set. The applied bit
+clears at the same edge, so no report sent after the fall names a grant from
+before it (``ACK`` is 0), and the next grant is applied whatever its
+``SEQ``. Reports go on every epoch. Only a grant raises ``S``.
+
+Coordinator
+~~~~~~~~~~~
+
+For every socket ``s`` below ``i_socket_count`` the coordinator keeps the
+committed value ``C_s``, the pending value with a valid bit, the last report
+(``H``, ``D``, ``F``, ``W``, ``ACK``, ``SEQ``) with a seen bit, a contact
+state (``START``, ``CONTACT``, ``QUIET`` or ``OUT``), the number of its
+newest grant, the count of unanswered grants, a held-increase bit, the
+target, the ``T`` of the last grant sent, and timers. ``C_s`` bounds every
+value that ``H_s`` has or can come to have from a grant already issued, and
+the pending value is the largest value issued since the last answer. ``P``
+and ``F`` below are the coordinator's own settings. While the coordinator is
+stopped it takes no report and its table, status and timers hold their
+values.
+
+The coordinator changes its table by at most one read-modify-write per
+cycle, so that no two operations act on one stale sum. In a cycle in which
+several are due, the first of these is done and the others wait: a report,
+a reclaim, an epoch issue, a retry, a held issue.
+
+*Reports.* A report of socket ``s`` answers when its ``ACK`` is 1 and its
+``SEQ`` is the number of the newest grant issued to ``s`` since the start
+edge, so no report answers before the first grant to ``s``. Every grant
+issued before it then arrived before the report was sent or never will, so
+an answer sets ``C_s = max(F, F_s, H_s)``, clears the pending value and sets
+the unanswered count to 0. Any other report sets
+``C_s = max(F, F_s, H_s, pending)``. In ``OUT`` a report leaves ``C_s`` as
+it is, whether it answers or not, because a member that has been out of
+contact for the quiet time holds at most its floor and a higher ``H`` was
+sent before its fall. Every report replaces the last report. A report whose ``F`` differs
+from the coordinator's raises a ``FLOOR_MISMATCH`` event for ``s`` and sets
+``IRQ_STATUS.SHARE_FLOOR``, once until a report of ``s`` carries an equal
+``F``.
+
+*Epoch.* At every ``SHARE_EPOCH``-th period strobe edge after the start
+edge, the coordinator takes a copy of its table and computes a target for
+each socket. Let ``X = max(0, P - sum of C_s over sockets not in CONTACT -
+F * (sockets in CONTACT))`` and, for each socket in ``CONTACT``, its want
+``w_s = max(0, D_s - F)``. When the wants sum to at most ``X`` each such
+socket gets ``w_s + floor(mu * W_s)``, with ``mu`` the largest value on the
+grid for which the terms ``floor(mu * W_s)`` sum to at most ``X`` less the
+sum of the wants. Otherwise each gets ``min(w_s, floor(lambda * W_s))``, with
+``lambda`` the largest value on the grid for which these terms sum to at
+most ``X``. The grid holds the multiples of 1/256 from 0 to
+``2**22 - 1/256``, and the sums are exact. The target of a socket in
+``CONTACT`` is ``min(F + its part, 2**22 - 1)``, and that of any other
+socket is ``F``. The targets are registered at most 1,000 cycles after the
+strobe edge, and ``SHARE_EPOCHS`` counts at that edge.
+
+*Issue.* Then, one table operation each, the coordinator issues a grant to
+every socket that was in ``CONTACT`` in the copy and whose target is at
+most its ``C_s`` (a decrease, or a keep-alive of the same value), and a probe
+grant of ``F`` to every socket that was ``OUT``, in socket order. It then
+issues to every socket in ``CONTACT`` whose target is above its ``C_s``, in
+socket order, after raising ``C_s`` by ``min(target - C_s, max(0, P - sum of
+C))``. Such a grant carries the raised ``C_s``, and its held bit is set when
+``C_s`` is still below the target. A socket whose target is at most its
+``C_s`` by then is issued its target as above. A socket that has left the
+state it had in the copy is skipped. Every grant carries ``F`` and
+``SHARE_TIMEOUT`` as its ``T``, takes the next sequence number of its socket
+(modulo 16), raises the pending value to its value and adds one to the
+unanswered count, which stops at 15. A probe is the exception: every probe
+of one ``OUT`` spell carries the same number, the one after the newest grant
+issued before the reclaim (1 after the start quiet time, because the
+numbers are 0 at the start edge), so that a report that names it was sent
+after a probe arrived. The reclaim takes that number as the socket's newest,
+which ``SOCK_STATE`` then shows, so that in ``OUT`` only a report that names
+it can answer. A probe changes neither the pending value nor the
+unanswered count, and numbers advance again from the first grant after the
+socket returns to ``CONTACT``. An epoch strobe edge that comes before
+the issue of the last epoch has finished takes a new copy, and the rest of
+that issue is dropped.
+
+*Held increases.* A socket in ``CONTACT`` with its held bit set and no
+unanswered grant is issued again, by the same rule, in a cycle in which
+``P`` exceeds the sum of ``C``. The held bit clears when ``C_s`` reaches the
+target, when the socket leaves ``CONTACT``, and at the edge at which the
+targets of the next epoch are registered.
+
+*Retry.* When the newest grant of a socket in ``CONTACT`` has been
+unanswered for ``SHARE_RETRY * 4,000`` cycles after the edge at which it was
+sent, the same value is issued again under the next sequence number.
+
+The coordinator sees the edge at which a grant to a socket counts as sent,
+but not which grant was sent. It takes the first such edge after an issue to
+a socket as the edge at which the newest grant was sent, and the first such
+edge after the unanswered count leaves 0 as the edge at which the oldest
+unanswered grant was sent. A frame of an older grant that ends after a newer
+grant is issued can therefore start the retry time of the newer one early.
+
+*Loss and reclaim.* A socket leaves ``CONTACT`` at the edge at which its
+oldest unanswered grant has been unanswered for ``SHARE_LOSS * 4,000``
+cycles after the edge at which it was sent, or its unanswered count reaches
+8, whichever direction of the link is cut. The grant that brings the count
+to 8 is counted but never sent. A report taken at the same edge is handled
+first. The socket is then ``QUIET``: a grant waiting in its slot is
+dropped, a ``SOCKET_LEFT`` event is raised, ``IRQ_STATUS.SHARE_CONTACT`` is
+set, and nothing more is sent to it until ``(T + 3) * 4,000`` cycles after
+the edge at which the last grant to it was sent, with ``T`` that grant's,
+which is ``SHARE_TIMEOUT`` because that register holds still while sharing
+is enabled.
+The three periods cover the link's latency, the frame and the allocation
+pass that applies the member's fall. A grant frame that was being sent when
+the socket left contact counts, so the quiet time restarts from its last
+beat. At the end of the quiet time the socket is reclaimed:
+``C_s = max(F, F_s)``, with ``F_s`` the floor of its last report or ``F``
+when none was seen, the pending value and unanswered count clear, the state
+becomes ``OUT`` and a ``SOCKET_RECLAIMED`` event is raised. An ``OUT``
+socket is probed once an epoch and returns to ``CONTACT`` at a report that
+answers its probe number, except the first report taken after its reclaim,
+which can be older than its member's fall. ``C_s`` stays as it is at that
+report (see *Reports*), and the next epoch's issue sets the socket's share.
+
+*Start.* At the start edge every socket is in ``START`` with ``C_s = F``,
+and the coordinator sends nothing for the start quiet time of
+``(63 + 3) * 4,000`` cycles, the largest ``T`` a grant can carry plus three
+periods, so that every member that holds a grant from before has fallen to
+its floor. Reports taken meanwhile are handled as above. At its end every
+socket is reclaimed as above, one per cycle in socket order, and the first
+probes go out at the next epoch. ``SHARE_COORD`` shows the start quiet time
+as running until the last of these reclaims, and the guarantee below holds
+from that edge.
+
+*Times.* ``SHARE_EPOCH`` and ``SHARE_RETRY`` must be longer than the round
+trip of a grant and its answer: two link latencies, up to one control
+period until the member's next pass, and the pass. At the fabric's latency
+bound of one period that is a little over three periods, so each must be at
+least 4 there. With shorter times the answer to a grant arrives after a
+newer grant has been issued and so never answers, a socket in ``CONTACT``
+collects eight unanswered grants and leaves, and an ``OUT`` socket is never
+taken back. ``SHARE_LOSS`` must be longer than the round trip too.
+
+*Changes of P.* ``P`` can be written at any time, and is used from the next
+epoch and for every raise from the next edge. After a lowering, the sum of
+``C`` comes within the new ``P`` once every decrease has been answered or
+reclaimed. Until then the table is held to the earlier ``P``:
+``SHARE_HELD_P`` takes ``P`` at every edge that ends a cycle in which the
+sum of ``C`` is at most ``P``, both as they are in that cycle, and otherwise
+keeps its value.
+
+Guarantee
+~~~~~~~~~
+
+With every socket's straps, floor and settings alike, the sum of ``C_s``
+stays within ``SHARE_HELD_P`` outside the start quiet time, each ``C_s``
+bounds ``H_s`` and the grants in flight to ``s``, and so the sum of every
+socket's grants stays within ``P``, or within the earlier ``P`` after a
+lowering until the decreases are answered or reclaimed. This holds with any
+loss, corruption or cut of the link, with resets and with back-pressure.
+Floors must be equal. A member with a higher floor than the coordinator's
+that is never heard from is outside the guarantee, as is a socket whose
+sharing software disables without the platform's consent.
+
+Events and interrupts
+~~~~~~~~~~~~~~~~~~~~~
+
+The sharing events enter the log through source ``3S + 22`` with ``TYPE`` 12
+``SHARE``. ``INDEX`` is the socket (the block's own ID for the member's
+events) and ``DATA[2:0]`` the kind: 1 ``MEMBER_LOST``, 2
+``MEMBER_REGAINED``, 3 ``SOCKET_LEFT``, 4 ``SOCKET_RECLAIMED``, 5
+``FLOOR_MISMATCH``. Each kind has a pending bit, one per socket for the
+coordinator's kinds. At every edge, when the holding register of the source
+is empty or the arbiter takes it at that edge, the first pending event is
+loaded in the order ``MEMBER_LOST``, ``MEMBER_REGAINED``, then for each
+socket from 0 up its ``SOCKET_LEFT``, ``SOCKET_RECLAIMED`` and
+``FLOOR_MISMATCH``, and its bit clears. Events of the present edge join the
+pending bits after the choice, and one whose bit is still set is merged with
+it. Its ``TIME`` is that of the edge that loads the holding register.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - A port report and a loopback report due in one cycle
+     - The port report is taken first, and the loopback report waits a
+       cycle in its register.
+   * - A grant issued to a socket whose slot still waits
+     - The new grant replaces the waiting one, with its own sequence
+       number. The replaced grant is never sent, but it was counted.
+   * - A grant and the contact timer's expiry at one edge of a member
+     - The grant wins: the member stays in ``CONTACT`` and ``S`` is the
+       grant's.
+   * - A report and the loss of its socket at one edge
+     - The report is handled first. An answer keeps the socket in
+       ``CONTACT``.
+   * - ``SHARE_CTRL.ENABLE`` cleared while a frame is being sent
+     - The frame is completed, and no frame starts after it.
+   * - A write of ``P`` below ``i_socket_count * F``
+     - ``PSLVERR``, and ``P`` is unchanged.
+
+Protocol model
+~~~~~~~~~~~~~~
+
+The member and coordinator rules above are checked by a Murphi model of their
+messages, ``dv/protocol/share.m``, which ``make model`` runs under rumur
+outside CI. The model has a coordinator and two members, each member joined
+to the coordinator by one channel in each direction that keeps order and can
+lose any frame. The checker explores every order of the events listed below,
+and it stops with an error at a message that a state does not expect, at a
+grant below the floor and at a grant issued to a socket in a quiet time.
+
+.. list-table:: Sizes of the model
+   :header-rows: 1
+
+   * - Quantity
+     - In the model
+   * - ``F``
+     - 1 at every block
+   * - ``P``
+     - 2 (the socket count times ``F``) or 3
+   * - ``W``
+     - 1 at socket 0, 2 at socket 1
+   * - ``D``
+     - 3 at both sockets, so each wants 2
+   * - ``S``, ``H``, ``C_s``, targets and grant values
+     - 1 to 3
+   * - ``SEQ``
+     - 2 bits
+   * - Unanswered grants at which a socket leaves ``CONTACT``
+     - 2
+   * - Frames in flight
+     - at most one in each direction per member
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - Property
+     - Checked in
+   * - The sum of every member's ``H`` is within ``SHARE_HELD_P``, and
+       during a start quiet time within the held ``P`` of the moment the
+       coordinator restarted
+     - every state
+   * - The sum of ``C_s`` is within ``SHARE_HELD_P``
+     - every state outside the start quiet time
+   * - ``C_s`` is at least ``H_s``, the pending value and the value of every
+       grant in flight to ``s``
+     - every state outside the start quiet time
+   * - Once losses, resets, disables and writes of ``P`` stop, a state can
+       be reached in which every socket is in ``CONTACT`` at both ends, each
+       member's ``S`` is its target for the present ``P`` and
+       ``C_s = S``
+     - every state of the progress run (rumur's ``liveness``)
+
+The last property is rumur's liveness check: from every state reached, some
+run must lead to such a state. It finds a deadlock and a state from which
+the shares can no longer converge, but not a schedule that starves a socket
+for ever while another schedule would converge, because the model has no
+fairness.
+
+To keep each run under five minutes the events are split over three runs:
+
+.. list-table:: Runs of ``make model``
+   :header-rows: 1
+
+   * - Run
+     - Events left out
+   * - ``safety-restart``
+     - writes of ``P`` (``P`` is 3 throughout)
+   * - ``safety-p-writes``
+     - coordinator resets and disables
+   * - ``progress``
+     - writes of ``P`` and coordinator resets and disables
+
+Beside them ``make model`` runs eight fault runs, each with a deliberate
+protocol fault that a property must catch, so that a check that has gone
+blind fails ``make model``: a retry under the same number
+(``fault-retry-same-seq``, design review S-2, with two reports in flight per
+member), a quiet time or a start quiet time that does not wait for the
+member's fall (``fault-quiet-no-fall``, S-4, and ``fault-start-no-fall``,
+S-3), a limit of 4 unanswered grants at 2 bits (``fault-seq-alias``), and
+the rules as written that the counterexamples below break.
+
+Time is not modelled. Every event can happen in any state in which the rules
+allow it, which covers every setting of ``T``, ``SHARE_EPOCH``,
+``SHARE_RETRY`` and ``SHARE_LOSS`` and every latency, with two exceptions
+that stand for the timing rules:
+
+- The quiet time of a socket ends only once no grant to it is in flight and
+  its member's contact timer is stopped. The quiet time is counted from the
+  last beat of the last grant sent. That grant has arrived or been lost
+  within one period, the member's timer, restarted at the latest by that
+  grant with the same ``T``, runs out ``T`` periods after it arrived, and
+  the pass that applies the fall ends within the next period. The quiet time
+  therefore cannot end in any other state, and the model lets it end as soon
+  as this holds, the earliest that the rules allow.
+- The start quiet time ends only once the same holds for every socket,
+  because ``T`` of any earlier grant is at most 63.
+
+These are the decisions that the model takes:
+
+- The eight-unanswered rule keeps the last answered grant, the seven sent
+  after it and the eighth, counted but not sent, apart among the 16 numbers,
+  and the probes of the fix below take a tenth. At 2 bits the model leaves
+  contact at 2 unanswered grants and sends the second, because otherwise no
+  retry would ever be sent, so that the last answered grant, the two sent
+  and the probe number take the four numbers. A fault run with a limit of
+  4 must find an alias.
+- Numbers are held relative to the newest grant of each socket. A
+  coordinator restart moves every socket's numbers by any amount, because
+  the count of grants issued before it can be any.
+- A second grant to a member is issued only once the first has arrived or
+  been lost, as if the link held it back. A grant that replaces a waiting
+  one in its slot is a loss of the waiting one, which the model covers.
+- Reports have no latency bound, because back-pressure can hold a frame
+  whose fields are already taken for any time. A report can be sent at any
+  time, which covers epoch reports, answers and their merging, and its
+  fields are those of that moment.
+- ``H`` is ``S``: the allocation pass is taken to apply ``S`` at once. The
+  pass that applies a fall is part of the quiet-time rule above.
+- A member reset and a member disable are one event: ``S = F``, no grant
+  applied, timer stopped. The silence of a disabled member is a loss of its
+  frames, and its budget at ``F`` is the platform's consent.
+- A coordinator reset and a disable with its enable are one event: every
+  socket in ``START`` with ``C_s = F`` and ``P`` kept. A reset's ``P`` is a
+  write of ``P`` before it.
+- The fill uses the members' demands directly, and they do not change. A
+  stale ``D`` changes only the targets, and no safety property rests on the
+  targets.
+- The decrease and probe sweep of an epoch is one event, because each of its
+  operations reads and writes only its own socket's entry. Every raise is an
+  event of its own, with reports between.
+- Socket 0's loopback is a channel like the others. No loss and no delay is
+  one of its behaviours.
+
+The model leaves out unequal floors and the floor-mismatch event, changes of
+``W``, ``D`` and ``T``, the events and interrupts, the frame format, the CRC
+and the drop rules (a dropped frame is a loss), the socket-count strap, more
+than two members, and the timing figures of the architecture. The
+coordinator's table changes by one read-modify-write per cycle, so every
+event of the model is one such operation, and no cycle-by-cycle model of a
+table pipeline is needed.
+
+The model found four sequences that break the rules as written above, the
+first three before the fix of the fourth was in. It checks the rules with
+the fix of each. At the model's sizes the fix of the fourth alone also
+prevents the first three, so ``fault-probe-new-number`` leaves out that fix
+alone, and each of the other three fault runs leaves out its own fix as well
+as that one. Each sequence is to be replayed by a top-level test. ``P``,
+``F`` and the values are those of the model.
+
+.. list-table:: Counterexamples
+   :header-rows: 1
+
+   * - Fault run
+     - Sequence
+     - Fix checked by the model
+   * - ``fault-out-answer-hold``
+     - Socket 0 is raised to 2 and its member applies the grant. Its report
+       (``H`` = 2, answering that grant) is held on the link. The member's
+       timer runs out, the coordinator's loss time passes, and socket 0 is
+       reclaimed (``C_0 = 1``, ``OUT``) before its first probe. ``P`` is
+       written to 2. The held report answers the newest grant and sets
+       ``C_0 = 2``, so the sum of ``C`` is 3 against a held ``P`` of 2.
+     - In ``OUT`` an answer leaves ``C_s`` as it is and only returns the
+       socket to ``CONTACT``, as any other report in ``OUT`` does.
+   * - ``fault-fall-keeps-ack``
+     - Member 0 applies grants 1 and 2, and its report answering 1 is held
+       on the link. Its timer runs out. The coordinator restarts, numbers
+       its grants from 0 again, and its first probe to socket 0 (number 1)
+       is lost, so the held report answers it and socket 0 is back in
+       ``CONTACT``. Member 0 reports with ``SEQ`` 2, the grant from before
+       the restart. The next epoch raises socket 0 to 2 with number 2, which
+       that report answers: ``C_0 = 1`` while the grant of 2 is in flight.
+       A member reset before it arrives lets the member apply it, and
+       socket 1 can be raised to 2.
+     - At its fall the member also clears its applied bit, so that no report
+       it sends afterwards names a grant from before the fall.
+   * - ``fault-first-report-returns``
+     - Member 0 sends a report that the link holds, and its timer runs out.
+       The coordinator restarts, and after the start quiet time member 0
+       applies one probe and the next two are lost. The held report's number
+       equals the newest probe's, so socket 0 returns to ``CONTACT`` with no
+       unanswered grant while its member's last grant is two behind. The
+       member reports that grant, socket 0 is raised to 2, the member
+       applies the raise, its retry goes out and socket 0 leaves contact at
+       two unanswered grants. The report, now four grants behind, names the
+       newest number and is taken as an answer: ``C_0 = 1`` while the member
+       holds 2.
+     - The first report taken from a socket after its reclaim, or after the
+       start quiet time, does not return it to ``CONTACT``, because it can
+       be older than the member's fall.
+   * - ``fault-probe-new-number``
+     - Socket 0 is ``OUT`` and probed every epoch. Its member applies probe
+       1, probe 2 is lost, and the member reports probe 1 while probe 3 is
+       on its way, then applies probe 3. Probes 4 and 5 are lost. Probe 5
+       takes probe 1's number, so the report answers it and socket 0 returns
+       to ``CONTACT`` with no unanswered grant while its member's last grant
+       is two behind. The member reports probe 3, socket 0 is raised to 2,
+       the member applies the raise, its retry goes out and socket 0 leaves
+       contact at two unanswered grants. The report of probe 3, now four
+       behind, is taken as an answer: ``C_0 = 1`` while the member holds 2.
+     - Every probe of one ``OUT`` spell carries the same number, the one
+       after the newest grant before the reclaim, so that a report that
+       names it was sent after a probe arrived. Numbers advance again from
+       the first grant after the socket returns.
+
+With 4-bit numbers the third and fourth sequences need the member's last
+grant to be at least eight behind when the socket returns, which takes eight
+or more probes lost in a row while the member's timer keeps running, so a
+``T`` longer than eight epochs.
 
 Event log and snapshots
 -----------------------
@@ -2134,8 +2883,13 @@ timestamp of the cycle that this edge ends.
      - [7:0] bin ``j``, [8] 1 for lock gained, 0 for lock lost
      - the edge that loads the event from the pending bits (see
        `Lock events`_)
+   * - ``3S + 22``
+     - 12 ``SHARE``
+     - socket
+     - [2:0] kind (see `Events and interrupts`_)
+     - the edge that loads the event from the pending bits
 
-There are ``NUM_SOURCES = 3S + 22`` sources. Interrupt status bits of the
+There are ``NUM_SOURCES = 3S + 23`` sources. Interrupt status bits of the
 same events are set at the same edges, except ``DVFS_FAULT``, which is set one
 edge before its log event enters, and ``LDO_FAULT``, which is set at the fault
 edge.
@@ -2433,6 +3187,13 @@ Interrupts
    * - 12
      - ``PHASE_LOST``
      - a tracker loses lock (see `Lock events`_)
+   * - 13
+     - ``SHARE_CONTACT``
+     - the member loses contact, or the coordinator's socket leaves contact
+       (see `Budget sharing between sockets`_)
+   * - 14
+     - ``SHARE_FLOOR``
+     - a report's floor differs from the coordinator's
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -2504,7 +3265,7 @@ Requests that meet
 Register map
 ~~~~~~~~~~~~
 
-Address bits [15:12] select a region. Regions 0xD to 0xF are reserved.
+Address bits [15:12] select a region. Regions 0xE and 0xF are reserved.
 
 Global region, 0x0000
 ^^^^^^^^^^^^^^^^^^^^^
@@ -2524,15 +3285,15 @@ Global region, 0x0000
      - ``BUILD``
      - RO
      - [7:0] NUM_CORES, [15:8] NUM_SITES, [23:16] NUM_BINS;
-       [27:24] ``MINOR`` 2; [31:28] ``MAJOR`` 1
+       [27:24] ``MINOR`` 3; [31:28] ``MAJOR`` 1
    * - 0x008
      - ``IRQ_STATUS``
      - W1C
-     - [12:0] as above, 0
+     - [14:0] as above, 0
    * - 0x00C
      - ``IRQ_ENABLE``
      - RW
-     - [12:0], 0
+     - [14:0], 0
    * - 0x010
      - ``COMMIT``
      - CMD
@@ -2553,8 +3314,8 @@ Global region, 0x0000
 
 ``BUILD`` tells software which design it runs on. Its lower three bytes give
 the build's sizes, and ``MAJOR`` and ``MINOR`` give the release of this
-specification that the design implements, so this release reads 0x12 in
-``BUILD[31:24]`` (release 1.2). Both are constants of the design and do not
+specification that the design implements, so this release reads 0x13 in
+``BUILD[31:24]`` (release 1.3). Both are constants of the design and do not
 depend on the build.
 
 Sense region, 0x1000
@@ -3165,7 +3926,7 @@ Phase region, 0xC000
    * - 0x014
      - ``PHASE_RANGE``
      - RW, locked
-     - [27:0] ``RANGE``, 4,194,304
+     - [15:0] ``RANGE``, 1/256 of the tracked bin's spacing, 256
    * - 0x018
      - ``PHASE_AMP``
      - RW, locked
@@ -3177,7 +3938,8 @@ Phase region, 0xC000
    * - 0x020
      - ``PHASE_LOCK``
      - RW, locked
-     - [15:0] ``LOCKN``, 1,024; [31:16] ``UNLOCKN``, 512
+     - [15:0] ``LOCKN``, 1,024; [31:16] ``UNLOCKN``, 512, both in units
+       of ``2**LS`` cycles
    * - 0x100 + 16 s
      - ``PHASE_STATE``
      - RO
@@ -3199,12 +3961,169 @@ otherwise. ``PHASE_STATE``, ``PHASE_FREQ`` and ``PHASE_AMP_I`` are mapped for
 ``s < NUM_SITES``, and offset 0x10C + 16 s is not mapped. They read the
 tracker as it is in the cycle of the read.
 
+Sharing region, 0xD000
+^^^^^^^^^^^^^^^^^^^^^^
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Type
+     - Fields (bits, reset)
+   * - 0x000
+     - ``SHARE_CTRL``
+     - RW
+     - [0] ``ENABLE``, 1 when ``i_share_strap`` is high and the straps are
+       not in error, else 0
+   * - 0x004
+     - ``SHARE_PLATFORM``
+     - RW
+     - [24:0] ``P``, ``i_socket_count * SHARE_FLOOR_RESET`` (0 when the
+       straps are in error)
+   * - 0x008
+     - ``SHARE_FLOOR``
+     - RW, locked
+     - [21:0] ``F``, ``SHARE_FLOOR_RESET``
+   * - 0x00C
+     - ``SHARE_WEIGHT``
+     - RW
+     - [7:0] ``W``, 1
+   * - 0x010
+     - ``SHARE_EPOCH``
+     - RW, locked
+     - [7:0] control periods, 8
+   * - 0x014
+     - ``SHARE_TIMEOUT``
+     - RW, locked
+     - [5:0] ``T``, control periods, 16
+   * - 0x018
+     - ``SHARE_RETRY``
+     - RW, locked
+     - [7:0] control periods, 4
+   * - 0x01C
+     - ``SHARE_LOSS``
+     - RW, locked
+     - [7:0] control periods, 12
+   * - 0x020
+     - ``SHARE_STRAPS``
+     - RO
+     - [3:0] ``i_socket_id``; [7:4] ``i_socket_count``; [8]
+       ``i_share_strap``; [9] ``STRAP_ERROR``; [19:16] ``NUM_SOCKETS``
+   * - 0x024
+     - ``SHARE_S``
+     - RO
+     - [21:0] ``S``, ``SHARE_FLOOR_RESET``
+   * - 0x028
+     - ``SHARE_H``
+     - RO
+     - [21:0] ``H``, 0
+   * - 0x02C
+     - ``SHARE_D``
+     - RO
+     - [21:0] ``D``, 0
+   * - 0x030
+     - ``SHARE_MEMBER``
+     - RO
+     - [1:0] contact state (0 ``NONE``, 1 ``CONTACT``, 2 ``LOST``), 0;
+       [7:4] ``SEQ`` of the last applied grant, 0; [8] ``ACK``, 0; [9] a
+       report waits, 0
+   * - 0x034
+     - ``SHARE_COORD``
+     - RO
+     - [0] the start quiet time runs, up to the last reclaim that ends it,
+       0; [1] a floor mismatch has been
+       seen since the start edge, 0; [31:16] ``SHARE_EPOCHS``, epochs
+       completed since the start edge, wrapping, 0
+   * - 0x038
+     - ``SHARE_SUM``
+     - RO
+     - [24:0] sum of ``C_s``, 0
+   * - 0x03C
+     - ``SHARE_HELD_P``
+     - RO
+     - [24:0] ``P`` that the table is held to, 0
+   * - 0x040
+     - ``SHARE_TX_FRAMES``
+     - RO
+     - [15:0], 0
+   * - 0x044
+     - ``SHARE_RX_FRAMES``
+     - RO
+     - [15:0], 0
+   * - 0x048
+     - ``SHARE_DROP_CRC``
+     - RO
+     - [15:0], 0
+   * - 0x04C
+     - ``SHARE_DROP_SHORT``
+     - RO
+     - [15:0], 0
+   * - 0x050
+     - ``SHARE_DROP_TYPE``
+     - RO
+     - [15:0], 0
+   * - 0x054
+     - ``SHARE_DROP_DEST``
+     - RO
+     - [15:0], 0
+   * - 0x058
+     - ``SHARE_DROP_SRC``
+     - RO
+     - [15:0], 0
+   * - 0x100 + 32 s
+     - ``SOCK_C``
+     - RO
+     - [21:0] ``C_s``, 0
+   * - 0x104 + 32 s
+     - ``SOCK_TARGET``
+     - RO
+     - [21:0] target of the last epoch, 0
+   * - 0x108 + 32 s
+     - ``SOCK_PENDING``
+     - RO
+     - [21:0] pending value, 0 when none
+   * - 0x10C + 32 s
+     - ``SOCK_REPORT_H``
+     - RO
+     - [21:0] ``H`` of the last report, 0
+   * - 0x110 + 32 s
+     - ``SOCK_REPORT_D``
+     - RO
+     - [21:0] ``D`` of the last report, 0
+   * - 0x114 + 32 s
+     - ``SOCK_REPORT_F``
+     - RO
+     - [21:0] ``F`` of the last report, 0
+   * - 0x118 + 32 s
+     - ``SOCK_STATE``
+     - RO
+     - [1:0] contact state (0 ``START``, 1 ``CONTACT``, 2 ``QUIET``, 3
+       ``OUT``); [2] pending valid; [3] held; [7:4] ``SEQ`` of the newest
+       grant; [11:8] unanswered count; [19:12] ``W`` of the last report;
+       [23:20] ``SEQ`` of the last report; [24] ``ACK`` of the last report;
+       [25] a report has been seen; [26] floor mismatch of the last report.
+       All 0 after reset.
+
+The locked registers are written only while ``SHARE_CTRL.ENABLE`` is 0. A
+write to one of them while it is 1 completes with ``PSLVERR`` and changes
+nothing, as does a write of 0 to ``SHARE_EPOCH``, ``SHARE_TIMEOUT``,
+``SHARE_RETRY`` or ``SHARE_LOSS``, a write of ``P`` below ``i_socket_count
+* F``, and a write that sets ``ENABLE`` while the straps are in error or
+``P`` is below ``i_socket_count * F``. ``W`` takes effect at the next
+report. The counters and the coordinator's registers are cleared at every
+start edge. At the start edge of the coordinator, ``SOCK_C`` of every socket
+below ``i_socket_count`` becomes ``F``. The per-socket registers are mapped
+for ``s < NUM_SOCKETS`` on every socket, and read the coordinator as it is
+in the cycle of the read, which at a socket other than 0 stays in its reset
+state. Offset 0x11C + 32 s is not mapped.
+
 Outside this release
 --------------------
 
 Every unit named in this document is built and wired at the top level. The
-later work that remains (budget sharing between sockets, guardband tracking
-and learned voltage-frequency curves) is not part of this release.
+later work that remains (guardband tracking and learned voltage-frequency
+curves) is not part of this release.
 
 Unit interfaces
 ---------------
@@ -3242,7 +4161,8 @@ core, domain or level.
        ``i_core_weight``, ``i_vf``, ``i_core_req_level``, ``i_core_boost_req``
      - ``o_core_grant``, ``o_core_boost_ack``, ``o_domain_target``,
        ``o_domain_req``, ``o_done``, ``o_busy``, ``o_grant_sum``,
-       ``o_budget``, ``o_scaled``, ``o_cycles``
+       ``o_budget``, ``o_pass_budget``, ``o_demand_sum``, ``o_scaled``,
+       ``o_cycles``
    * - ``wk_dvfs``
      - ``i_cfg``, ``i_vf``, ``i_vf_pending``, ``i_domain_target``,
        ``i_fault_clear``, ``i_stray_clear``, ``i_held_vid``, the command and
@@ -3258,12 +4178,13 @@ core, domain or level.
    * - ``wk_phase``
      - ``i_cfg``, ``i_site_enable``, ``i_cal_sample``, ``i_site_fault``,
        ``i_bin_flag``, ``i_bin_avg``, ``i_res_valid``, ``i_res_bin``,
-       ``i_res``, ``i_ratio``, ``i_site_mask``, ``i_event_ready``
+       ``i_res``, ``i_ratio``, ``i_block_log``, ``i_site_mask``,
+       ``i_event_ready``
      - ``o_predict``, ``o_status``, ``o_lost``, ``o_event_valid``,
        ``o_event``
    * - ``wk_decim``
      - ``i_sample``, ``i_ratio``, ``i_restart``
-     - ``o_strobe``, ``o_sample``
+     - ``o_ratio``, ``o_strobe``, ``o_sample``
    * - ``wk_goertzel``
      - ``i_strobe``, ``i_sample``, ``i_site_fault``, ``i_cfg_shadow``,
        ``i_word_shadow``, ``i_enable_shadow``, ``i_commit``,
@@ -3294,9 +4215,21 @@ core, domain or level.
      - ``o_damp_pulse``, ``o_tight``
    * - ``wk_cap``
      - ``i_start``, ``i_power_short``, ``i_power_long``, ``i_current_avg``,
-       ``i_trip``, ``i_ceiling``, ``i_cfg``
-     - ``o_budget``, ``o_done``, ``o_binding``, ``o_limit_event``,
-       ``o_outputs``, ``o_integral``
+       ``i_trip``, ``i_ceiling``, ``i_cfg``, ``i_share``,
+       ``i_share_enable``
+     - ``o_budget``, ``o_local_budget``, ``o_done``, ``o_binding``,
+       ``o_limit_event``, ``o_outputs``, ``o_integral``
+   * - ``wk_share``
+     - ``i_socket_id``, ``i_socket_count``, ``i_enable``,
+       ``i_enable_reset``, ``i_cfg``, ``i_period_strobe``, ``i_pass_start``,
+       ``i_pass_done``, ``i_pass_budget``, ``i_force_budget``,
+       ``i_demand_sum``, ``i_local_budget``, ``i_event_ready``, the link
+       ports
+     - ``o_share``, ``o_share_enable``, ``o_hold``, ``o_demand``,
+       ``o_member_status``, ``o_coord_status``, ``o_counters``,
+       ``o_table``, ``o_event_valid``, ``o_event_index``,
+       ``o_event_kind``, ``o_contact_lost``, ``o_floor_mismatch``, the
+       link ports
    * - ``wk_regs``
      - APB, ``i_period_strobe``, ``i_timestamp``, ``i_therm_trip``, status
        and event inputs of every unit
@@ -3320,6 +4253,23 @@ Its results leave one bin per cycle, the same bin index at every site, with
 result is marked (see `Averages`_). ``wk_cap`` drives ``i_budget`` of ``wk_alloc`` from
 registered values only, so a budget ceiling applied at a strobe edge is used
 by the pass that starts in the next cycle, as before.
+``wk_decim`` takes the new ratio at the edge that ends the restart cycle and
+shows the ratio in force on ``o_ratio``, which is what ``wk_phase`` uses.
+``i_block_log`` of ``wk_phase`` is the ``BLOCK_LOG`` field of
+``o_cfg_active`` of ``wk_goertzel``.
+
+``wk_cap`` forms ``o_local_budget``, the release 1.2 budget, and
+``o_budget``, its minimum with ``i_share`` while ``i_share_enable`` is high.
+``wk_alloc`` shows on ``o_pass_budget`` the budget that the pass in progress
+sampled (that of the last pass when idle), and on ``o_demand_sum`` the sum
+of the cores' demands ``d`` of the pass whose grants are in force, which
+changes with ``o_budget``. ``wk_share`` takes ``i_pass_start`` in the
+cycle ``wk_alloc`` samples its budget and ``i_pass_done`` from ``o_done``,
+and ``i_enable_reset`` is the reset value of ``SHARE_CTRL.ENABLE``, so that
+its reset state is its start state when the strap enables sharing. Its
+event outputs feed the pending bits of the sharing event source in
+``wk_share`` itself, and ``o_contact_lost`` and ``o_floor_mismatch`` are
+one-cycle pulses that set the interrupt status bits.
 
 Each register region other than the global one is a block of its own below
 ``wk_regs``. A region block sees the access offset, the write data and three

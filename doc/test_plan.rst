@@ -338,6 +338,208 @@ does not exercise the missing condition. In ``droop_bound`` with ``--opt phase=1
 while a site crosses, so the trackers are disturbed at every crossing and
 some lose lock during the run, which the run reports.
 
+Budget sharing between sockets
+------------------------------
+
+The sharing scenarios run several instances of the top level in one
+``wk_sim``, one per socket, joined by a fabric model of the sideband link
+(see the harness guide, "Sockets and the sideband link"). Each socket keeps
+its own plants, reference model and checks, so every per-socket check of this
+plan also runs with sharing on. A platform check adds up the grants at
+``o_core_grant`` of every socket at every edge and compares the sum with
+``P``, or with the earlier ``P`` after a lowering until the table is held to
+the new one. The small build (4 cores, 1 site, 2 bins) runs eight sockets and
+``sockets2`` runs two. The tests are in ``dv/tests/test_list.d/share.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - What it exercises
+   * - ``share_fabric_selftest``
+     - The frame CRC against a table-driven CRC and the check value of the
+       CRC family, the frame fields, and the fabric's order, loss, bit errors,
+       cuts and back-pressure, without the design
+   * - ``sockets``
+     - One socket at the small build and two at ``sockets2``
+       (``NUM_SOCKETS`` = 2): the start quiet time, the probes, contact, and
+       every ``S`` against the reference fill, printed per epoch. Eight
+       sockets, ``NUM_SOCKETS`` at the small build, run in ``share_exact``
+   * - ``share_exact``
+     - Every ``S`` equal to the reference weighted max-min fill in the second
+       and third epochs after each demand change, with every link up
+   * - ``share_adapt``
+     - Demand steps at one socket: every ``S`` at its new value within three
+       epochs at the default epoch, with a latency up to a period and no
+       loss, and the time at 10% loss in ``make measure``
+   * - ``share_contact``
+     - A member cut in both directions, toward socket 0 only and away from it
+       only: ``S`` and ``H`` at the floor in time, the excess given to the
+       others within the loss time, the quiet time and two epochs, and the
+       return to contact after the heal
+   * - ``share_random``
+     - Random loss up to 10%, bit errors, cuts, transmit holds, member and
+       coordinator resets, disables and enables, ``P`` lowered and raised,
+       and demand steps, on fixed seeds
+   * - ``droop_bound`` with ``--opt share_strap=1``
+     - The five-edge bound with sharing enabled, at socket 0 of one socket and
+       at a member of eight
+   * - ``cap_random`` and ``regs_reset_values`` with valid straps
+     - Release 1.2 behaviour with the strap low, at a member socket
+
+Every other test of the list runs with the straps at 0, which the
+specification treats as a strap error with sharing disabled.
+
+The figures of the architecture were measured by these runs, each on its own
+from ``wk_sim`` of the small build (``make test`` runs the same lines), with
+the fabric's latency drawn from 20 to 400 cycles unless the table says
+otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Target
+     - Measured
+     - Test
+   * - Safety
+     - Grants of every socket within ``P`` at every edge
+     - No violation in any run; the highest sum reached ``P`` (23,980 of
+       24,000 at eight sockets, 2,264 of 2,265 after a lowering)
+     - every sharing test, ``small.share_random.1`` and ``.2``
+   * - Exactness
+     - Every ``S`` equal to the reference fill from the second epoch after a
+       change
+     - 8 of 8 shares equal in the second and third epochs after the start,
+       and 4 of 4 after each of two demand changes
+     - ``small.share_exact.1`` and ``.2``
+   * - Adaptation
+     - Within three epochs, latency up to a period, no loss
+     - 1.82 epochs at most over two steps
+     - ``small.share_adapt.1``
+   * - Adaptation at 10% loss
+     - Reported
+     - 1.85 epochs at most over four steps at two sockets
+     - ``small.share_adapt.11`` (``make measure``)
+   * - Contact loss, member
+     - ``S`` at ``F`` at the contact timeout, ``H`` at ``F`` after the next
+       pass
+     - ``S`` at ``F`` and ``LOST`` 12.1 periods after the cut (16 periods
+       after the last grant), ``H`` 1.0 period later
+     - ``small.share_contact.1`` and ``.2``
+   * - Contact loss, coordinator
+     - Excess given to the others within the loss time, the quiet time and
+       two epochs (47 periods at the defaults)
+     - 36.2 periods after the cut in both directions or toward socket 0,
+       36.1 away from it
+     - ``small.share_contact.1`` to ``.3``
+   * - Unchanged
+     - The five-edge bound with sharing on, and release 1.2 behaviour with
+       the strap low
+     - 3,000 of 3,000 crossings throttled in five edges, at socket 0 alone and
+       at a member of eight
+     - ``sockets2.droop_bound.3``, ``small.droop_bound.4``
+
+In the scenarios above the coordinator's targets and table are not checked
+edge by edge. At socket 0 the member's model takes its grants and the
+coordinator's events from the coordinator's ports, so the member is checked
+against the grants it is given, not against the grants it should get. The
+shares are checked against the reference fill only where the scenarios read
+them.
+
+The directed scenarios below run the coordinator reference beside socket 0
+(see the harness guide, "Coordinator reference"). It checks every grant that
+the coordinator issues (the operation of the rules that makes it, its value,
+``F``, ``T`` and sequence number), every grant frame sent against its slot,
+every loss, reclaim and floor mismatch, and the table sum against the held
+``P``. The scenarios also compare ``SOCK_C``, ``SOCK_TARGET``, ``SHARE_SUM``
+and ``SHARE_HELD_P`` with the reference where they read them. They use the
+small build, an epoch of 4 periods (8 where a retry must come first) and a
+timeout of 6 periods (12 with the longer epoch), and are listed in
+``dv/tests/test_list.d/share_corner.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - What it exercises
+   * - ``share_coord_epochs``
+     - Demand changes over several epochs, with the coordinator's registers
+       and every ``S`` against the references after each epoch
+   * - ``share_counts``
+     - One socket with the reference; 2 runs in most of the others, and
+       ``NUM_SOCKETS`` (8) runs in ``make measure`` with ``share_counts`` and
+       ``share_coord_epochs`` (design review S-5)
+   * - ``share_lost_grant``
+     - A decrease lost on the way down, its retry under the next number, and
+       the member at its target
+   * - ``share_lost_answer``
+     - An answer lost on the way up, the retry, and the retry's answer that
+       clears the unanswered count
+   * - ``share_retry_reset``, ``share_s2_retry_reset``
+     - A member reset while a retry is in flight, the second with the
+       member's reports taking most of a period up and the retry a slow path
+       down, so that a stale report crosses the retry (S-2)
+   * - ``share_cuts``
+     - Cuts toward socket 0 only, away from it only and both, each until the
+       socket is reclaimed, the others holding the reference targets without
+       it, then healed and back in contact (S-8)
+   * - ``share_member_reset``
+     - A member reset at a random point of the period and a disable with the
+       platform's consent, each followed by the return to contact (S-1)
+   * - ``share_coord_reset``
+     - A coordinator reset in mid-traffic (``--opt part=reset``) and a disable
+       and enable (``part=disable``), each followed by the start quiet time
+       and the return of every socket (S-1)
+   * - ``share_platform_steps``
+     - ``P`` lowered below the sum of ``C``: ``SHARE_HELD_P`` keeps the earlier
+       ``P`` until the decreases are answered, then ``P`` raised again
+   * - ``share_seq_wrap``
+     - Twenty epochs of keep-alives and changes, at least one wrap of a
+       socket's number, and ``SOCK_STATE`` against the reference
+   * - ``share_quiet_report``
+     - Grants cut until the socket is quiet: its reports are still taken and
+       no grant is sent to it until the reclaim
+   * - ``share_drops``
+     - A bad CRC, a stray beat, a short frame, an unknown type, a frame of the
+       wrong type, another destination and a bad source, injected at socket 0
+       and at a member, each counted once in its counter
+   * - ``share_backpressure``
+     - Transmit ready held low for longer than an epoch at socket 0, then at a
+       member
+   * - ``share_reset_first_cycle``
+     - A read of ``SHARE_S`` and a frame's first beat in the first cycle after
+       a reset, at a member and at socket 0
+   * - ``share_s3_start_quiet``
+     - A member holding a grant with ``T`` = 40 behind a cut while the
+       coordinator is disabled, its timeout lowered to 4 and enabled again:
+       the member falls before the start quiet time ends (S-3)
+   * - ``share_s4_fall_after_pass``
+     - A fixed down latency that puts the member's last grant, and so its
+       fall, just after a pass start, then a cut: the reclaim follows the
+       pass that applies the fall (S-4)
+   * - ``share_held_increase``
+     - Demands swapped between two sockets so that one raise is held: the
+       held increase is issued on the answer that frees budget, within the
+       epoch (the fix of S-6; the figure is ``share_adapt``)
+   * - ``share_floors``
+     - A member whose floor is 1,200 against the coordinator's 1,000: the
+       floor interrupt, ``SHARE_COORD`` and ``SOCK_STATE`` bits once, and the
+       reclaim at the reported floor (S-7)
+   * - ``share_cx_out_answer``
+     - The protocol model's ``fault-out-answer-hold``: an answer held in the
+       member's transmitter while its socket is reclaimed, ``P`` lowered, then
+       the answer released; ``C`` stays at the reclaimed value
+   * - ``share_cx_restart_report``
+     - ``fault-fall-keeps-ack`` and ``fault-first-report-returns``: an answer
+       held across the member's fall and a coordinator restart whose first
+       probes are lost; the held report, the first after the reclaim, does
+       not return the socket to contact
+   * - ``share_cx_probe_number``
+     - ``fault-probe-new-number``: an ``OUT`` socket probed over several
+       epochs with probes and reports lost; every probe carries the spell's
+       number, and the socket returns only on a report that names it
+
 Unit testbenches
 ----------------
 
@@ -359,8 +561,11 @@ the higher average carries a seed word a fraction of a bin off the tone. A
 code is presented three cycles before it reaches the spectrum input, and a
 request in cycle ``v`` stretches cycle ``v + 1 + L``, so the testbench
 expects each window to be centred on the cycle of a supply minimum, worked
-out from the sinusoid alone. The tests are in
-``dv/tests/test_list.d/phase_unit.txt`` (P-1).
+out from the sinusoid alone. ``--ratio`` and ``--block`` set ``R`` and ``N``
+(4 and 256 by default). The phase reference model runs beside ``wk_phase``
+on the same settings and inputs, and each site's state, bin, ``F`` and
+``Iv``, the predicted requests and the lost pulse must match it in every
+cycle. The tests are in ``dv/tests/test_list.d/phase_unit.txt`` (P-1).
 
 .. list-table::
    :header-rows: 1
@@ -376,6 +581,27 @@ out from the sinusoid alone. The tests are in
        with leads from 0 to 20, widths of 0 to 128, seeds up to 0.4 of a bin
        off and noise 20 dB below the tone. At two sites each site has a
        domain of its own, and a shared domain must carry the OR of both.
+       In every case a lock gained with ``F`` outside the lock band of the
+       specification is a false lock, and so is a lock whose windows miss
+       the minimum in more than 5% of periods. ``F`` must stay within the
+       range of its seed, ``F0 -+ (RANGE * RECIP(R)) >> log2 N``
+   * - ``tone`` below the alignment tones (``--no-figures``)
+     - Tones at R = 8, 16, 32 and 64 (3.125 MHz to 195 kHz), seeded half a
+       bin spacing off: lock must be gained and held on the tone, with no
+       false lock. The centre, run length and ``Iv`` are reported with no
+       figure
+   * - ``tone`` at N = 64 and 4,096
+     - The range at its reset value reaches a tone half a bin spacing off
+       at R = 4 and 64
+   * - ``beyond``
+     - A tone 1.5 spacings (N = 64, R = 4) and 3.5 spacings (N = 4,096,
+       R = 64) off the seed, beyond the range and the lock band's reach
+       from the clamp edge. ``F`` must be held at the edge and no lock may
+       follow
+   * - ``tone_off``
+     - The tone stops 16 cycles before the earliest start while the bins
+       stay flagged, at 37.5 MHz, 6.25 MHz at two sites and 390.6 kHz at
+       R = 64. The tracker must seed and run, and no lock may follow
    * - ``events``
      - Lock kept through a flag drop, lost when the tone stops, a stop on
        a flag loss while unlocked, on a sensor fault and on a disable, each
@@ -668,9 +894,22 @@ tests are in ``dv/tests/test_list.d/phase_figures.txt``.
        per period, and no other domain is ever stretched. Runs at 12.5 MHz on
        the default, sites1 and sites16 builds and at 15 MHz, whose period is
        not a whole number of cycles, on the default build
-   * - ``stretch.31`` to ``.35`` (``make measure``)
+   * - ``stretch.31`` to ``.35``
      - Lock times of lower tones, 3.125 MHz at R = 8 down to 195 kHz at
-       R = 64, reported with no figure
+       R = 64, reported with no figure, and no false lock
+   * - ``stretch.36`` to ``.38``, ``stretch.39`` (``make measure``)
+     - The range at its reset value with bin 0 half a bin spacing above the
+       tone: 25 MHz at N = 64 and 4,096 with the figures of ``stretch.1``,
+       and 390.6 kHz at R = 64 and N = 64 and 4,096, reported with no
+       figure and no false lock. The run at N = 4,096 and R = 64 takes
+       blocks of 262,144 cycles and is left to ``make measure``
+
+Every ``stretch`` run judges each lock for false lock, in the report-only
+runs too. A lock is false when ``F`` at the first poll that reads it locked
+lies outside the lock band of the specification's "Loop" section, taken from
+the seed's base and the reset values of ``KPO`` and ``LOCKN``, or when the
+stretch in force after lock covers fewer than 95% of the supply minima of a
+domain with a mask site.
 
 Phase loop behaviour
 --------------------
@@ -728,6 +967,10 @@ each.
    * - ``phase_jump``
      - The tone jumps from bin 0 to bin 1. Each site must lose lock, lock
        again on bin 1 and centre its window on the new tone
+   * - ``phase_tone_off``
+     - Flagged sites enabled, and the tone stopped 16 cycles before the
+       settle count ends. Every tracker must seed and track while its bin is
+       flagged, and none may lock or log a gained entry over 65,536 cycles
 
 The runs at builds other than the default one are listed as known issues
 until they have been run against the reference model's phase trackers.
@@ -745,7 +988,12 @@ regulation after each, a lane regulating at a setpoint clipped at 0, an
 LDO fault edge that leaves two or more cores pending, a phase tracker
 stopping for each cause, lock lost and regained, a locked tracker running
 on through a flag drop, a request with and without a lead that wraps the
-phase, and requests of two sites on one domain in the same cycle.
+phase, and requests of two sites on one domain in the same cycle. With
+budget sharing they also include each member contact state and each
+coordinator socket state entered, a reclaim, a probe, a retry and a held
+increase issued, a frame dropped by each receive rule, transmit
+back-pressure in mid-frame, a grant that replaces one waiting in its slot,
+and each of the two searches of the socket fill.
 ``make coverage`` counts each of them as a cover property (see `Coverage`_).
 
 Coverage
@@ -775,15 +1023,24 @@ options than the list now gives, runs again first. With
 A test that fails as a known issue is run, but its data is left out.
 The LDO unit (``wk_ldo`` and its lanes) and the phase unit (``wk_phase``,
 its lanes and its tables) must also reach 90% of their line and branch
-points on their own.
+points on their own, and so must the sharing unit (``wk_share``, its
+receiver, transmitter, member, coordinator and fill, and its package).
+
+``COVERAGE_TESTS`` limits the report to the tests whose names match its
+patterns, for example
+``make coverage COVERAGE_TESTS='small.share* small.sockets.*'``, which
+gives one feature's figures without running the rest of the list. Such a
+report misses what the other tests reach, so its total figures and its cover
+points of other units do not measure the requirement.
 
 The unit testbenches of the allocator, the sequencers, the CORDIC, the
 magnitude engine, the spectrum chain and the phase trackers are built by
 Verilator, because the
 simulator's models write a data file without points. The figures therefore
-cover the seven top-level builds (``default``, ``cores4``, ``cores64``,
-``sites1``, ``sites16``, ``bins2`` and ``bins16``) and every unit
-testbench. A point counts as hit when any test of any build reaches it.
+cover the nine top-level builds (``default``, ``cores4``, ``cores64``,
+``sites1``, ``sites16``, ``bins2``, ``bins16``, ``small`` and ``sockets2``)
+and every unit testbench. The sharing scenarios run several sockets in one
+model, and each socket's counts are merged into the test's data file. A point counts as hit when any test of any build reaches it.
 ``COVERAGE=0`` builds plain models, for example to time a test without the
 counts.
 
@@ -967,6 +1224,24 @@ reads the count from there.
        read-only, illegal-encoding, VF-table, spectrum-pending and
        snapshot-release cases together, so it does not show that each of
        them was reached.
+   * - Sharing member
+     - Each contact state entered (``NONE``, ``CONTACT`` and ``LOST``).
+       ``NONE`` counts only when a disable ends contact, not at reset
+   * - Sharing coordinator
+     - Each socket state entered at any socket (``START``, ``CONTACT``,
+       ``QUIET`` and ``OUT``), a reclaim, a probe issued, a retry issued and
+       a held increase issued. A retry or held increase at the grant that
+       takes its socket out of contact is not counted, because it is not
+       sent
+   * - Sharing receiver
+     - A frame dropped by each rule: CRC, short frame, type, destination and
+       source
+   * - Sharing transmitter
+     - Back-pressure on a beat after the first of a frame, and a grant that
+       replaces the one waiting in its slot
+   * - Socket fill
+     - The first search, with the parts capped at the wants, and the second,
+       with the wants met and the rest shared by weight
    * - Top level
      - A droop while a voltage command is offered in the same domain, sites
        at levels 1 and 2 at once, a stuck sample at a flagged site, a
@@ -1066,3 +1341,51 @@ in datapath. m034 is proved equivalent by ``dv/mutants/prove m034``, and
 the others are killed by ``ldo_random`` or, for m037, by ``ldo_held_each``.
 In the run of ``.ci/run`` on commit c31b838 the 36 rows gave 32 killed,
 3 proved equivalent and 1 waived, in 281 s.
+
+Budget sharing in release 1.3 added m046 to m052. Five were drawn by
+``dv/mutants/draw share 5`` on the lines of ``wk_share`` and its units, and
+m051 by ``dv/mutants/draw regs 1 --since c019886`` on the lines that the
+sharing region added to the register file since release 1.2. m048 changed
+an enumeration constant of the coordinator to a duplicate, which does not
+build, so it left the table and m052 was drawn in its place by
+``dv/mutants/draw share 1``. The six rows are three in control logic and
+three in datapath, and each names a directed sharing test of the small
+build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Row
+     - Fault
+     - Test
+   * - m046
+     - The coordinator takes the fill's targets and clears the held bits in
+       every cycle but the one in which the fill ends
+     - ``share_coord_epochs``
+   * - m047
+     - The receiver takes frames addressed to other sockets and drops its
+       own
+     - ``share_coord_epochs``
+   * - m049
+     - The sent, retry and loss timers of socket 0 never run
+     - ``share_lost_answer``
+   * - m050
+     - An answer, a reclaim or a departure from contact starts a loss run
+       in place of ending it
+     - ``share_coord_epochs``
+   * - m051
+     - ``SOCK_REPORT_D`` is not decoded, and ``SOCK_REPORT_F`` matches two
+       arms of the select
+     - ``share_report_regs``
+   * - m052
+     - The coordinator's sum, held ``P``, start quiet time and epoch count
+       are held at their start values in every cycle out of reset but a
+       start edge
+     - ``share_coord_epochs``
+
+Socket 0's member is served by the loopback and answers a grant at the
+end of its next allocation pass, well inside the retry time of the
+directed tests, so m049 changes what the coordinator does only when socket
+0's answer is later than the retry time. The runs of these rows by
+``dv/mutants/run`` had not finished when this section was written, so no
+result of theirs is given here.
