@@ -13,17 +13,23 @@ Each core's integrated LDO can run the core below its domain's rail by a
 trim of its own, and is bypassed within the five-cycle droop bound, on every
 rise of voltage and on a fault. A tracking loop per site can lock to a
 flagged supply resonance and stretch the clock of the site's domains in a
-window centred on each predicted supply minimum. Software reaches it over
-APB4.
+window centred on each predicted supply minimum. The blocks of up to eight
+sockets can share one platform power budget over a sideband link, each
+socket's package budget capped by the share that a coordinator on socket 0
+grants it by weighted max-min over the sockets' demands. Software reaches
+it over APB4.
 
-This is release 1.2, which `BUILD[31:24]` reads as 0x12. It adds
-phase-aligned clock stretching to the features of release 1.1, which brought
-per-core LDO control. With the phase trackers off, their reset state, the
-block behaves as release 1.1 at every other port and register, except that
-`BUILD` reads release 1.2, bit 12 of `IRQ_ENABLE` can be written and the
-phase region at 0xC000 is mapped. With LDO control off too and every LDO
-fault pin low, it behaves as release 1.0 in the same way. The known issues
-are listed at the end of this page.
+This is release 1.3, which `BUILD[31:24]` reads as 0x13. It adds budget
+sharing between sockets to the features of release 1.2, which brought
+phase-aligned clock stretching, and fixes the phase trackers' false lock at
+low tones, programs their clamp range in fractions of a bin spacing and
+mends the timing of the 16-site build. With the sharing strap low, sharing
+is disabled at reset and the block behaves as release 1.2 at every other
+port and register, except that `BUILD` reads release 1.3, bits 13 and 14 of
+`IRQ_ENABLE` can be written, the sharing region at 0xD000 is mapped, the
+link's transmit valid stays low, and the phase trackers follow the new lock
+rule and `PHASE_RANGE`. Release 1.1 brought per-core LDO control. The known
+issues are listed at the end of this page.
 
 The ports and registers are specified in [doc/interface.rst](doc/interface.rst),
 and the C register header is [sw/wk_pcu_regs.h](sw/wk_pcu_regs.h). The review
@@ -52,7 +58,9 @@ clock gens  <-->|                                                 target level |
 i_core_events ->| wk_telem --averages, trip--> wk_cap --budget--> wk_alloc --grants----------+--> o_core_grant
 i_domain_temp ->| (estimates, energy,          (PI limiters,     (water fill, boost,         |--> o_core_boost_ack
 i_therm_trip -->|  windows, thermal)            emergency)        targets)                   |
-                |                                                                            |
+                |                                 ^ share S         | hold, demand               |
+i_link_rx ----->| wk_share (link, member, coordinator on socket 0) <--+                          |--> o_link_tx
+i_socket_* ---->|                                                                            |
                 | wk_regs: APB4 registers, commits, event log and snapshot RAMs, interrupts  |<-> APB4, o_irq
                 +----------------------------------------------------------------------------+
 ```
@@ -102,6 +110,16 @@ i_therm_trip -->|  windows, thermal)            emergency)        targets)      
   around the supply minimum, ORed per domain into the stretch register at
   edge 5 beside the reactive term. Lock gained and lost are logged, and a
   lost lock interrupts.
+- Budget sharing between sockets: a member in every block and a
+  coordinator on socket 0, joined by a 16-bit sideband link of seven-beat
+  frames with a CRC-16 and counted drops. The coordinator keeps a committed
+  value per socket whose sum never exceeds the platform budget, divides the
+  excess over the floors by weighted max-min against the demands once an
+  epoch, issues decreases before increases, retries under new sequence
+  numbers, takes a silent socket out of contact and reclaims its share after
+  a quiet time. A member falls to its floor when grants stop, and a strap
+  enables sharing out of every reset. The protocol was checked in a Murphi
+  model before its RTL was written (`make model`).
 - APB4 register file of one block per region, with a loop-group commit, a
   spectrum commit and a VF-table commit, sticky status, counters, an event log
   of 128 entries with spectrum snapshots that software releases, and an
@@ -115,7 +133,7 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | Command | What it does |
 |---|---|
 | `make lint test elab mutants coverage formal` | The test command, as CI runs it (`.ci/run` starts the proofs beside the tests). |
-| `make lint` | Lint of all seven builds with Verilator -Wall and slang. |
+| `make lint` | Lint of all nine builds with Verilator -Wall and slang. |
 | `make test` | Unit testbenches and top-level scenarios, assertions on, random initial state. Every model carries coverage counts, and each test writes its own data file. `COVERAGE=0` builds plain models. |
 | `make elab` | Structural check: no latch, loop, undriven or multiply driven net. |
 | `make mutants` | Runs the deliberate test bugs of [dv/mutants/mutants.tsv](dv/mutants/mutants.tsv). |
@@ -125,7 +143,8 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | `make equiv` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
 | `make gate` | The reduced build's synthesized netlist simulated from unknown state with the ASAP7 cell models: reset, register reads and a first-droop crossing. `make gate-routed` runs the routed netlist. Not in CI. |
 | `make coverage` | Merges the coverage data of the last `make test` and reports lines, branches and cover points per unit against 90%. It fails on a missing, stale or failed test's data unless it may run that test again (`COVERAGE_RERUN=1`, the default outside CI). |
-| `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs and the capping steps. |
+| `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs, the capping steps and the phase range at R = 64 and N = 4,096. |
+| `make model` | The protocol model of budget sharing between sockets under rumur (Debian package `rumur`): two safety runs, a progress run, and runs with deliberate protocol faults, each of which must be caught. `MODEL_RUN=progress` runs one of them. Not in CI. |
 
 The harness runs one scenario at a time, for example
 `build/sim_default/wk_sim --scenario resonance --f-res 37.5e6 --q 6 --decim 4 --block 1024 --seed 11`
@@ -141,15 +160,21 @@ describes the options and plant models.
 
 ## Measured results
 
-Figures from the default build unless a row says otherwise, measured on the
-final RTL of release 1.2 (commit c019886), with the make target that
-measured each. The tests, mutants, coverage and proofs are from one run of
-`.ci/run` on 8 cores, on commit a9ac7db. The rows of `make measure` were
-run again for release 1.2 on commit c0503b1, whose RTL differs from the final
-one only inside the phase trackers, which those runs leave off, and every
-figure equals the one that release 1.0 measured. The lower-tone phase rows
-(`stretch.31` to `.35` of the same list) were run by the test runner on the
-final RTL.
+Figures from the default build unless a row says otherwise, with the make
+target that measured each. The final RTL of release 1.3 is commit 7c9b771.
+The sharing rows were measured on that RTL by running the named tests
+alone. The rows of test counts, mutants, coverage and the proofs as a whole
+still give release 1.2's run of `.ci/run` (commit a9ac7db), because the
+run of release 1.3 had not finished when this page was written. The rows of
+`make measure` were run for release 1.2 on commit c0503b1 and were not run
+again for release 1.3. The phase rows of lock
+times, lower tones, the range and a tone that stops were measured on
+commit 9ecfe4b, whose trackers carry the lock rule, range and DC blocker of
+release 1.3, by running the named tests alone, the top-level ones at the
+default build unless the row names another. The rows of synthesis, layout,
+equivalence and the gate-level test are from the final RTL of release 1.3
+(commit 7c9b771) with the constraints of commit 4c78f40, unless the row
+names another commit.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
@@ -158,8 +183,10 @@ final RTL.
 | Throttle and reactive stretch with the phase trackers locked or tracking | at most 5 cycles, unchanged | throttle at 5 edges on every one of 9,034 crossings; the stretch of every masked domain within 5 edges on every one of 4,589 level-2 crossings (earlier than 5 where a predicted window was already on), at 8, 1 and 16 sites | `make test` (`droop_bound` with `--opt phase=1`) |
 | Stretch in force at the supply minimum after lock: Q 6 resonance pumped at its frequency, damping off, tone-to-noise 20 dB, 6.25, 12.5, 25 and 37.5 MHz, R = 4, N = 256 and 1,024 | at least 95% of periods (architecture) | 100.0% of periods in every domain of all 13 runs (the eight tone and block cases, a clock-generator latency of 3, and one case each at 1 and 16 sites and at 2 and 16 bins); the reactive stretch alone covers 0.0% at 25 and 37.5 MHz, 0.1 to 0.3% at 12.5 MHz and 16.7 to 18.8% at 6.25 MHz | `make test` (`stretch.1` to `.14`) |
 | Window centre against the supply minimum | within max(1 cycle, 1/16 period) in at least 95% of periods (architecture) | 100.0% of periods in the same runs; with a known sinusoid on one tracker, mean centres within 0.4 cycles of the minimum from 12.5 to 37.5 MHz and 0.57 to 0.86 cycles early at 6.25 MHz, and `Iv` positive in every locked cycle | `make test` (`stretch.*`, `tb_phase.1` to `.9`) |
-| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture) | 1,086 to 3,441 cycles at every site of the same runs, the slowest at 6.25 MHz and N = 256 | `make test` (`stretch.*`) |
-| Lock of lower tones, down to the R = 64 band | reported, no figure | 3.125 MHz at R = 8: 5,997 to 6,303 cycles; 1.5625 MHz at R = 16: 6,447 to 11,940; 781 kHz at R = 32: 7,530 to 7,557, every minimum covered; at R = 64 (391 and 195 kHz) lock is declared after 2,613 to 8,646 cycles near the seed's frequency, off the tone (a known issue) | `make measure` (`stretch.31` to `.35`) |
+| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture) | on commit 9ecfe4b: 1,350 to 3,468 cycles at every site of `stretch.1` to `.9`, the slowest at 6.25 MHz and N = 256, and 1,452 to 3,142 at 25 MHz with N = 64 and 4,096 (`stretch.36`, `.37`); 1,362 at the sites1 build, 1,230 to 1,956 at sites16, 1,944 to 2,466 at bins2 and 1,518 to 2,364 at bins16 (`stretch.11` to `.14`) | `make test` (`stretch.*`) |
+| Lock of lower tones, down to the R = 64 band, seed half a bin spacing above the tone | a lock on the tone or none (specification), time reported with no figure | on commit 9ecfe4b: 3.125 MHz at R = 8: 6,378 to 6,660 cycles; 1.5625 MHz at R = 16: 13,098 to 13,380; 781 kHz at R = 32: 22,842 to 23,124; 391 kHz at R = 64: 43,344 to 43,398; 195 kHz at R = 64: 106,566 to 130,440. Every lock gained with `F` inside the lock band (at most 0.5 kHz from the tone at R = 64, against bands of 6.1 and 3.05 kHz) and every minimum covered. In the unit testbench, seeded half a spacing off either side, 9,790 to 753,002 cycles, the slowest at 195 kHz seeded below | `make test` (`stretch.31` to `.35`, `tb_phase.51` to `.56`) |
+| Tone half a bin spacing off the seed with `PHASE_RANGE` at its reset value | reached at every N and R (specification) | reached and locked on at N = 64 and 4,096, R = 4 and 64, in the unit testbench (3,598 to 205,823 cycles) and at the top level at R = 4 with N = 64 and 4,096 and at R = 64 with N = 64 (141,438 to 172,920 cycles, `F` within 2.9 kHz of the tone against a band of 6.1 kHz); tones 1.5 and 3.5 spacings off hold `F` at its clamp edge and never lock | `make test` (`tb_phase.61` to `.66`, `stretch.36` to `.38`) |
+| Flagged bin whose tone stops just before the seed | no lock (specification) | every tracker seeds and runs, and none locks or logs a gained entry over 65,536 cycles at 8 sites and 25 MHz, nor at the sites1, sites16 and bins2 builds at 6.25, 37.5 and 12.5 MHz, nor over 58,000 to 398,000 cycles in the unit testbench at 37.5 MHz, at 6.25 MHz on two sites and at 391 kHz with R = 64 | `make test` (`phase_tone_off.*`, `tb_phase.41` to `.43`) |
 | Duty of a locked site's request | W/256 of each period, within one cycle | every run within one cycle of W/256 of the period at widths 16, 64, 128 and 200, at 12.5 and 15 MHz; time high 6.24 to 6.26%, 25.00%, 50.00 to 50.01% and 77.85 to 78.12% against 6.25, 25.00, 50.00 and 78.12% | `make test` (`stretch_duty`) |
 | Predicted request on a domain without a locked mask site | none | none, checked by `stretch_duty` and by an assertion in wk_phase at every edge of every run | `make test` |
 | Lock through a DVFS voltage step, a settings change of the tracked bin, and a tone between two bins whose flags trade places | lock kept, alignment within its figure (architecture) | lock kept with no lost event through a 384-code step down and up at 6.25 MHz, with the stretch in force at 100% of minima after each step; kept through a new word committed to the tracked bin and through a glide between two bins | `make test` (`phase_dvfs_step`, `phase_bin_reprogram`, `phase_bin_between`) |
@@ -174,32 +201,42 @@ final RTL.
 | The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
+| Sum of every socket's grants against the platform budget `P` | never above `P`, or the earlier `P` after a lowering until the decreases are answered or reclaimed, with up to 10% of frames lost, bit errors, cuts, resets, disables and changes of `P` (architecture) | held at every edge of every sharing test; highest sum 23,980 of `P` = 24,000 | `make test` (`share_random.1`, `.2` and every `share*` test) |
+| Shares against the weighted max-min reference, links up and demands held | equal from the second epoch after a change (architecture) | 8 of 8 shares equal in the second and third epochs after the start at eight sockets, 4 of 4 after each of two demand changes | `make test` (`small.share_exact.1`, `.2`) |
+| Adaptation after a demand step at one socket, default epoch, no loss, latency up to a period | every share at its new value within three epochs (architecture) | within 1.82 epochs | `make test` (`small.share_adapt.1`) |
+| The same at 10% loss | reported, no figure | within 1.85 epochs over four steps at two sockets | `make measure` (`small.share_adapt.11`) |
+| Member with no grant | `S` at its floor at its contact timeout, `H` at its floor after the next pass (architecture) | `S` at `F` 16 periods after the last grant (the timeout), `H` at `F` 1.0 period later | `make test` (`small.share_contact.1`, `.2`) |
+| A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut | `make test` (`small.share_contact.1` to `.3`) |
+| Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 3,000 crossings at two and eight sockets | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
 | Unit and top-level tests | all pass | 405 tests: 403 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,146 s | `make test` |
 | Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 42 rows: 37 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 410 s; the 6 rows of release 1.2 (m040 to m045) are 3 control and 3 datapath | `make mutants` |
-| Size at the slow corner | none given | 502,832 cells (101,685 registers), 68,008.0 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +120.4 ps by the synthesis tool's own timer, on an input path into the snapshot queue; +594.6 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; wk_phase +161.3 ps by the synthesis timer; the held VID into the sequencers +1,219.7 ps and the droop-bypass register +1,101.5 ps by OpenSTA | `make synth` |
-| Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
-| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | 877,612 cells (173,891 registers), 117,881.9 um2; -15.2 ps by the synthesis tool's own timer, in the timestamp counter, a miss (a known issue); +621.4 ps by OpenSTA; wk_phase +77.1 ps by the synthesis timer; hold before repair -13.7 ps on the RAM macro pins | `make synth SYNTH_BUILD=sites16` |
-| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | on the RTL of release 1.1, not run again: 517,051 cells (109,960 registers), 71,222.4 um2; +89.5 ps by the synthesis tool's own timer, in a resonance detector lane; +571.7 ps by OpenSTA; the held VID into the sequencers +1,148.3 ps | `make synth SYNTH_BUILD=cores64` |
-| Hold slack of the 64-core build, fast corner | no negative slack | on the RTL of release 1.1, not run again: -13.8 ps before any hold repair (OpenSTA, ideal clock), close to the default build's; the failing paths were not listed in that run (a known issue) | `make synth SYNTH_BUILD=cores64` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 102,425 cells and the 2 RAM macros at 41.6% of the core; 0 unrouted nets, 0 DRC violations | `make pnr` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +178.8 ps, total 0; ports timed against the integrator's registers, worst input path +264.0 ps | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +7.5 ps, total 0 (+39.0 ps at WC); worst output path +51.5 ps | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 91,764 cells, 70 s on three threads | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 102,427 cells with the 2 RAM macros, 66 s on three threads | `make equiv` (`equiv-routed`) |
-| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 167,618 cells with the 2 RAM macros, 125 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
-| Default build against the RTL | proved equal | proved unit by unit: each of the 13 units synthesized alone and the top with the units as boxes, 494,179 cells in 14 netlists, all equivalent in 391 s of proofs on three threads (wk_goertzel 215,640 cells in 230 s, wk_phase 51,160 cells in 25 s) | `make equiv` (`equiv-default`) |
-| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, with the LDO fault pins toggled during reset; reset values of 14 registers and of the phase region correct, 0xD000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 167 cycles | `make gate` |
-| Routed netlist from unknown state, same test | none given | passes | `make gate-routed` |
+| Size at the slow corner | none given | 539,571 cells (109,201 registers), 72,846.5 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +108.1 ps by the synthesis tool's own timer, into the sharing coordinator's socket table; +584.3 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; wk_phase +133.0 ps by the synthesis timer; the held VID into the sequencers +1,209.4 ps and the droop-bypass register +1,097.5 ps by OpenSTA. The socket straps are untimed, being static (constraints of commit 4c78f40); timed as data inputs, the same RTL read -127.2 ps on 653 endpoints, every one from `i_socket_count` into the coordinator's running sum | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
+| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | not run on the final RTL (a known issue); two runs on commit ac84ce5, whose netlists are the same byte for byte: 880,333 cells (174,897 registers), 118,308.7 um2; +33.5 ps by the synthesis tool's own timer, in a magnitude engine (thin, a known issue); wk_phase +58.1 ps, the CORDIC +319.7 ps and the timebase +494.9 ps by the synthesis timer; +603.3 ps by OpenSTA; hold before repair -13.7 ps on 24 paths into the RAM macro pins | `make synth SYNTH_BUILD=sites16` |
+| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | not run on the final RTL (a known issue); on commit ac84ce5: 573,904 cells (117,914 registers), 77,908.3 um2; +53.0 ps by the synthesis tool's own timer, in a phase lane, and wk_regs +58.7 ps on an input path; +663.1 ps by OpenSTA; the held VID into the sequencers +1,094.3 ps | `make synth SYNTH_BUILD=cores64` |
+| Hold slack of the 64-core build, fast corner | no negative slack | on commit ac84ce5: -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 22 paths, all into RAM macro pins: 8 bits of the snapshot memory's read address, 7 of the log's write address and bits 1 to 7 of its write data (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
+| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 519,602 cells (105,899 registers), 70,503.3 um2; -77.0 ps by the synthesis tool's own timer, a miss on 2 endpoints, bits 4 and 5 of the log's read pointer, both from `i_psel` (a known issue); wk_share +153.4 ps with 2,043 registers, wk_regs -77.0 ps and every other unit met; +582.2 ps by OpenSTA; hold before repair -13.8 ps on 22 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 138,531 cells and the 2 RAM macros at 41.9% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 203,122 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +123.7 ps, total 0; ports timed against the integrator's registers, worst input path +138.5 ps; +151.7 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +7.4 ps, total 0 (+16.2 ps at WC); worst output path +48.6 ps; +7.0 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 121,981 cells, 457 s on three threads under a load average of about 20 | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 138,533 cells with the 2 RAM macros, 476 s on three threads under a load average of about 20 | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | not run on the final RTL (a known issue); on commit c019886 equivalent, 167,618 cells with the 2 RAM macros, 125 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes: on the final RTL 13 units and the top, 311,710 cells in 14 netlists, all equivalent in 406 s of proofs on three threads (wk_share 22,136 cells in 45 s, wk_decim 59,287 in 110 s, wk_phase 58,652 in 77 s); wk_goertzel (215,489 cells) was stopped undecided after 301 s and has no proof on the final RTL (a known issue; on commit c019886 it was equivalent, 215,640 cells in 230 s) | `make equiv` (`equiv-default`) |
+| Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs, the link's valid and start-of-frame among them, low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, the link data among them, with the LDO fault pins toggled during reset; reset values of 14 registers, of the phase region and of `SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS` correct, 0xE000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 176 cycles | `make gate` |
+| Routed netlist from unknown state, same test | none given | passes after 176 cycles, the routed netlist of 4 cores, 1 site and 2 bins | `make gate-routed` |
 | Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.9% of line points (981 of 982, Verilator counting a block of statements as one point) and 99.3% of branch points (1,057 of 1,064) over the 403 tests that passed, every unit at or above 97.1% of branches; wk_phase alone 68 of 68 lines and 101 of 104 branches, wk_ldo 15 of 15 and 18 of 18; 77 of 77 cover points hit; the generated tables and 11 unreachable points excluded, each with its reason | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge, with a free predicted request per domain; stretch is proved to be the level-2 term ORed with the previous edge's prediction, and every domain crossed at level 2 to be stretched within the bound; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
 | Phase tracker requests and error, proof | proved | on one lane with every input free, by k-induction at depth 6: a request only from a tracker that is locked and was active (enabled, site enabled, no sensor fault), and the normalized error `e` within -2**15 to 2**15 - 1; covers reach a request and `e` = -2**15; the same checks pass in simulation on three seeds | `make formal` (`phase`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
+| Coordinator's table sum within the platform budget and raises only from headroom, proof | proved (issue of this release) | proved by k-induction at depth 4 at two sockets, with reports, answers, sent strobes, period strobes, enables and resets free, the settings held and `P` at least `2F`, assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; 47 to 104 s; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
+| Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states), the progress run passes (931,208 states, rumur's liveness check), and all eight fault runs are caught, four of them the counterexamples of the rules as first written; 11 runs on the model of commit 92745c2 | `make model` |
 | Proofs and their simulation checks, whole | every task decided | every task passed, 234 s on two job slots beside the tests, the droop-bound proof the longest at 156 s | `make formal` |
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
@@ -208,30 +245,30 @@ After that run only this README and the line numbers of mutants m042 and m043,
 which the runner had found by their text, changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
-the final RTL. The tool builds for 1,950 ps and its timer checks the
-constraints' 2,500 ps. The flat netlist names registers by unit but not the
-other cells, so the registers are counted by the names of the netlist's
-flip-flops. The synchronizers of the thermal trip pin (2) and of the LDO fault
-pins (64), the copy of the decimation ratio for the phase trackers (7) and
-the top level (1) hold the other 74. These figures are from the final RTL of
-release 1.2 (commit c019886).
+the final RTL of release 1.3 (commit 7c9b771) with the constraints of commit
+4c78f40. The tool builds for 1,950 ps and its timer checks the constraints'
+2,500 ps. The flat netlist names registers by unit but not the other cells,
+so the registers are counted by the names of the netlist's flip-flops. The
+synchronizers of the thermal trip pin (2) and of the LDO fault pins (64) and
+the top level (1) hold the other 67.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 43,817 | +164.8 ps, magnitude engines +161.2 ps |
-| wk_decim | 12,767 | +200.7 ps |
-| wk_regs | 10,646 | +120.4 ps |
-| wk_alloc | 7,609 | +399.4 ps |
-| wk_phase | 6,754 | +161.3 ps |
-| wk_resdet | 5,879 | +318.5 ps |
-| wk_damp | 5,728 | +395.8 ps |
-| wk_sense | 2,840 | +362.2 ps |
-| wk_telem | 2,414 | +300.7 ps |
-| wk_cap | 1,152 | +303.5 ps |
-| wk_ldo | 928 | +486.0 ps |
-| wk_dvfs | 600 | +229.0 ps |
-| wk_droop | 400 | +438.0 ps |
-| wk_timebase | 77 | +178.6 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 44,768 | +160.0 ps, magnitude engines +191.6 ps |
+| wk_decim | 12,774 | +169.9 ps |
+| wk_regs | 10,909 | +299.1 ps |
+| wk_phase | 7,850 | +133.0 ps |
+| wk_alloc | 7,668 | +369.8 ps |
+| wk_resdet | 5,879 | +339.8 ps |
+| wk_damp | 5,728 | +267.5 ps |
+| wk_share | 5,145 | +108.1 ps |
+| wk_sense | 2,840 | +372.0 ps |
+| wk_telem | 2,414 | +301.1 ps |
+| wk_cap | 1,152 | +231.4 ps |
+| wk_ldo | 928 | +478.0 ps |
+| wk_dvfs | 600 | +324.0 ps |
+| wk_droop | 400 | +442.6 ps |
+| wk_timebase | 79 | +673.2 ps |
 
 ## Layout
 
@@ -239,7 +276,7 @@ release 1.2 (commit c019886).
 tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
 takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
 placement, clock tree, routing and the merged GDS, with the two RAM macros.
-The default build is 502,832 cells after synthesis, far past one layout run,
+The default build is 539,571 cells after synthesis, far past one layout run,
 while the reduced build keeps every unit and the top level with fewer cores,
 sites and bins. Every size uses the same settings (syn/config.mk) and
 constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
@@ -264,39 +301,45 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 97,262 (20,397) | 157,789 (32,758) |
-| Cells after layout, beside 2 RAM macros | 102,425 | 167,616 |
-| Cell area | 14,636.1 um2 | 23,961.3 um2 |
-| Core area, utilization | 36,893.9 um2, 41.6% | 59,114.6 um2, 41.7% |
+| Cells after synthesis (registers) | 129,689 (27,011) | 191,328 (39,531) |
+| Cells after layout, beside 2 RAM macros | 138,531 | 203,122 |
+| Cell area | 19,625.6 um2 | 28,948.2 um2 |
+| Core area, utilization | 48,576.6 um2, 41.9% | 71,060.1 um2, 41.7% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +178.8 ps (0) | +177.2 ps (0) |
-| Worst hold slack at BC (total) | +7.5 ps (0) | +5.2 ps (0) |
-| Hold slack at WC, setup slack at BC | +39.0 ps, +1,001.8 ps | +22.9 ps, +1,007.4 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +264.0 ps, +882.4 ps | +260.2 ps, +937.8 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +75.6 ps, +51.5 ps | +81.9 ps, +48.6 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 282.5 to 298.8 ps, 155.0 to 164.6 ps | 329.7 to 351.0 ps, 173.8 to 194.0 ps |
-| Held VID into the sequencer decision, setup at WC, hold at BC | +1,475.5 ps, +123.3 ps | +1,507.1 ps, +110.9 ps |
-| LDO droop-bypass register, setup at WC, hold at BC | +649.5 ps, +35.1 ps | +691.6 ps, +49.9 ps |
-| I/O pins, on pin slots | 647 on 8,116 | 658 on 10,244 |
-| Hold buffers | 1,572 | 3,154 |
-| Run time on 3 threads, synthesis and layout | 27 s and 268 s | 36 s and 307 s |
+| Worst setup slack at WC (total) | +123.7 ps (0) | +151.7 ps (0) |
+| Worst hold slack at BC (total) | +7.4 ps (0) | +7.0 ps (0) |
+| Hold slack at WC, setup slack at BC | +16.2 ps, +708.5 ps | +34.0 ps, +727.5 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +138.5 ps, +457.9 ps | +169.7 ps, +521.1 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +94.6 ps, +48.6 ps | +87.2 ps, +50.4 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 376.1 to 400.9 ps, 196.5 to 219.0 ps | 376.3 to 400.6 ps, 203.0 to 219.2 ps |
+| Held VID into the sequencer decision, setup at WC, hold at BC | +1,439.4 ps, +122.6 ps | +1,532.1 ps, +114.9 ps |
+| LDO droop-bypass register, setup at WC, hold at BC | +734.0 ps, +42.0 ps | +533.8 ps, +45.6 ps |
+| I/O pins, on pin slots | 693 on 9,296 | 704 on 11,220 |
+| Hold buffers | 3,140 | 3,583 |
+| Run time on 3 threads, synthesis and layout | 157 s and 1,849 s | 212 s and 2,284 s |
 
-Both columns are from the final RTL of release 1.2 (commit c019886). Run
-times were taken on a shared machine under a load average of 8 to 13. The
-worst setup path lies in a Goertzel pipeline at the small size and in the
-magnitude engine at the larger one. The worst hold path at BC lies in the
-CORDIC at the small size and in a resonance detector lane at the larger one.
-Each layout holds every phase tracker of its size, one at the small size and
-two at the larger one. At 4 cores
-every domain has at most one lane, so these layouts time the held VID
-without a minimum. The LDO paths are far from the worst: the held VID
-reaches the sequencers' decision registers with about 1.5 ns to spare at WC,
-and the droop-bypass register of `o_ldo_regulate` with about 0.65 ns. After
-synthesis, where the minimum takes four lanes a domain at 32 cores and eight
-at 64, the held VID has 1,219.7 ps and, on the RTL of release 1.1,
-1,148.3 ps to spare. With the ports timed
-against the clock at i_clk instead, the same sizes took 12,308 and 10,918
-hold buffers, most of them on the input paths.
+Both columns are from the final RTL of release 1.3 (commit 7c9b771), whose
+sharing unit is laid out whole at both sizes, because NUM_SOCKETS stays at
+8. Synthesis and layout ran with the constraints before commit 4c78f40,
+which time the socket straps as data inputs, and the check timed the routed
+netlists with those of commit 4c78f40, which leave the straps untimed. The
+straps were the latest path of the smaller size's synthesis
+(`i_socket_count[0]` into the coordinator's floor total, met by 41 ps at
+2,500 ps). Run times were taken on a shared machine under a load average
+of 15 to 25. The
+worst setup path lies in a magnitude engine at the small size and in a
+Goertzel pipeline at the larger one. The worst hold path at BC lies in a
+magnitude engine at the small size and in a Goertzel pipeline at the larger
+one. Each layout holds every phase tracker of its size, one at the small
+size and two at the larger one. At 4 cores every domain has at most one
+lane, so these layouts time the held VID without a minimum. The LDO paths
+are far from the worst: the held VID reaches the sequencers' decision
+registers with about 1.4 ns to spare at WC, and the droop-bypass register
+of `o_ldo_regulate` with about 0.5 ns. After synthesis, where the minimum
+takes four lanes a domain at 32 cores and eight at 64, the held VID has
+1,209.4 ps and, on commit ac84ce5, 1,094.3 ps to spare. With the ports
+timed against the clock at i_clk instead, the release 1.2 layouts took
+12,308 and 10,918 hold buffers, most of them on the input paths.
 
 ## Sign-off checks
 
@@ -308,10 +351,13 @@ each unit is synthesized and proved alone, and the top is proved with its
 units as boxes. `make gate` runs the reduced build's netlist in the simulator
 with the platform's cell models and no timing, starting with every register
 unknown. It holds reset for four cycles, with the LDO fault pins toggling, and
-checks that every control output is low and every LDO setpoint 0 from the
-first reset edge and every output is known from the release on. It then reads
-fourteen reset values (the LDO region's among them), the phase region's reset
-values, an unmapped address (0xD000) and a hole of the phase region, checks
+checks that every control output, the link's valid and start-of-frame
+among them, is low and every LDO setpoint 0 from the first reset edge and
+every output is known from the release on. The straps are held at 0, which
+keeps sharing disabled, and the link is idle. It then reads fourteen reset
+values (the LDO region's among them), the phase region's reset values,
+`SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS`, an unmapped address
+(0xE000) and a hole of the phase region, checks
 every LDO setpoint at the boot VID once that is written, and crosses
 both first-droop thresholds of site 0 with domains 0 and 2 in its mask,
 expecting the throttle at cores 0 and 1 and, at level 2, the stretch of those
@@ -338,37 +384,77 @@ in dv/coverage/exclusions.txt. The test plan lists the figures.
 Each line below was reread for release 1.2. None is a known data corruption
 or hang.
 
-- At the 16-site build the synthesis tool's own timer misses the clock
-  (`make synth SYNTH_BUILD=sites16`). On the final RTL it read -15.2 ps on
-  the timestamp counter, whose low bits also load the time capture of every
-  event source (70 at 16 sites), so they switch slowly into the counter's
-  carry chain. A second attempt, with the log taking its time from a copy
-  one cycle late, gave the timebase +187.8 ps but read -89.3 ps in the
-  CORDIC, whose RTL did not change and which had +115.9 ps in the run
-  before. That change was therefore not kept. The best figure at 16 sites
-  was +29.5 ps, on an earlier RTL of release 1.2 with the same timebase and
-  CORDIC. OpenSTA gives the same netlists +621.4 and +611.8 ps, and the
-  default build meets the clock (+120.4 ps).
+- At the 16-site build the synthesis tool's own timer meets the clock with
+  little room (`make synth SYNTH_BUILD=sites16`). Two runs on commit ac84ce5
+  read +33.5 ps, in a magnitude engine, with a phase lane at +58.1 ps. The
+  timestamp counter and the CORDIC, which missed the clock in release 1.2
+  (-15.2 and -89.3 ps), now read +494.9 and +319.7 ps. The log captures its
+  time from a register one cycle behind the timestamp and adds the cycle
+  back at the head, the timestamp counts in 16-bit segments, and the CORDIC
+  applies each direction to the next stage's terms after the sum. The two
+  runs gave the same netlist, so the movement of single paths between runs
+  comes from changes of RTL elsewhere in the design, and a later change can
+  still take the magnitude engine or a phase lane under zero. OpenSTA gives
+  the netlist +603.3 ps. On three threads, under a load average of 14 to 24
+  on 8 cores, the two runs took 18 min 15 s and 36 min 56 s (synthesis
+  9 min 7 s and 11 min 7 s, OpenSTA the rest), and the 64-core run took
+  18 min 48 s (synthesis 9 min 29 s). The 16-site run on the RTL before
+  these changes took 6 min 26 s under a load average of 3 to 5.
+- The 16-site and 64-core syntheses (`make synth SYNTH_BUILD=sites16`,
+  `SYNTH_BUILD=cores64`) were not run on the final RTL of release 1.3
+  (commit 7c9b771), nor with the constraints of commit 4c78f40, for want of
+  time on the shared machine. Their figures are from commit ac84ce5, before
+  the last changes to the sharing coordinator and member and to the phase
+  trackers' block length.
+- The two-socket build misses the clock by the synthesis tool's own timer
+  (`make synth SYNTH_BUILD=sockets2`, commit 7c9b771): -77.0 ps into bits 4
+  and 5 of the log's read pointer, from `i_psel` through the register
+  file's decode, and +0.6 ps into bit 3. The default build meets the same
+  path, with wk_regs at +299.1 ps, and OpenSTA gives the sockets2 netlist
+  +582.2 ps. The path is to be shortened in the RTL. It was run once.
+- wk_goertzel has no equivalence proof on the final RTL of release 1.3
+  (`make equiv`, `equiv-default`). Its proof was stopped undecided after
+  301 s, when the machine was due for other work, and a stopped proof is no
+  pass. The other 13 units and the top are proved on commit 7c9b771. The
+  goertzel unit was last proved on commit c019886, before the CORDIC change
+  of release 1.3. The routed netlist at 4 cores, 2 sites and 8 bins was not
+  proved on the final RTL either (`make equiv-routed
+  ROUTED_SIZE=cores4_sites2_bins8`), while that of 4 cores, 1 site and
+  2 bins was.
+- Before any hold repair, 23 paths of the default build (22 at 64 cores,
+  24 at 16 sites) from flip-flops into the RAM macros' address, write data
+  and write enable pins miss hold at the fast corner by up to 13.7 ps
+  (`make synth`, OpenSTA with an ideal clock). Layout repairs them, and both
+  reduced layouts meet hold at both corners.
 - `sites1.phase_damp_unlock.2` fails. At the one-site build damping lowers
   the 37.5 MHz tone only from 30.1 to 26.9 codes, so the tracker stays
   locked, as it should, and the case of a ripple falling under the
   amplitude threshold is not reached. The other four builds reach it.
 - The lock figure holds with room at the alignment tones: the slowest lock
-  after a flag in the `stretch` tests took 3,441 cycles at 6.25 MHz. A sweep
-  of the reference model alone, with seeds below the tone, where the base
-  of the shifts is one step larger, and with the settle count counted in,
-  took up to 13,494 cycles. Loop offsets one step faster (2, 5 and 9) halved
-  that in the same sweep, but were not adopted, because the tests and the
-  sign-off of this release had been run at the present defaults.
-- Below the alignment tones the trackers are reported, not judged
-  (`make measure`, `stretch.31` to `.35`). Down to 781 kHz they lock within
-  12,000 cycles and cover every minimum. At R = 64 (391 and 195 kHz) they
-  declare lock near the seed's frequency while the tone lies a few
-  kilohertz away, and the windows cover 66% and 4% of the minima. The DC
-  blocker's pole also leads the phase at these tones.
-- `PHASE_RANGE` resets to 390.6 kHz, which is half a bin spacing at R = 4
-  and N = 128 and less than that at N = 64, so a tone half a bin off a bin of
-  a 64-sample block cannot be reached with the reset value.
+  after a flag in the `stretch` tests took 3,468 cycles at 6.25 MHz on
+  commit 9ecfe4b. A sweep of release 1.2's reference model alone, with
+  seeds below the tone, where the base of the shifts is one step larger,
+  and with the settle count counted in, took up to 13,494 cycles. It was
+  not run again on the lock rule of release 1.3. Loop offsets one step
+  faster (2, 5 and 9) halved that in the same sweep, but were not adopted,
+  because the tests and the sign-off of release 1.2 had been run at the
+  present defaults.
+- Below the alignment tones no lock time is required, and lock is slow
+  where the base is large: at 195 kHz and R = 64 a tracker seeded half a
+  spacing below the tone starts one base step higher (K = 11) and took
+  753,002 cycles in the unit testbench (`tb_phase.55`), against 106,566 to
+  130,440 cycles seeded above at the top level (`stretch.35`).
+- A tone beyond the clamp range by less than the reach of the proportional
+  term, `2**(30 - KPS)`, can be locked with `F` held just inside its edge,
+  because the phase error that carries the rest stays in the good region.
+  Such a lock lies inside the lock band, so it is not false, and the unit
+  cases of a tone beyond the range (`tb_phase.65`, `.66`) place the tone
+  further out, 0.5 and 2.5 spacings past the edge.
+- The stretch run at R = 64 and N = 4,096 (`stretch.39`), whose blocks are
+  262,144 cycles long, is in `make measure`. It has not been run to its end
+  on commit 9ecfe4b: it was stopped after 250,000 cycles, before the sites
+  flagged. The unit testbench checks the same N and R in `make test`
+  (`tb_phase.64`).
 - The phase delay of 7 cycles counts from the cycle in which a sensor code
   is presented. A sensor whose code describes the voltage at another point
   of its cycle needs `STRETCH_LEAD` adjusted by that offset.
@@ -376,11 +462,48 @@ or hang.
   top-level tests pump a resonance in the harness's PDN model, whose sensor
   codes follow the model's voltage in the same cycle. No test uses a sensor
   with a delay of its own.
-- The 64-core build was not synthesized again for release 1.2, so its rows
-  give the figures of release 1.1. The top level keeps a 7-bit copy of the
-  decimator's ratio register for the trackers, which an assertion compares
-  with the original at every edge, rather than taking the decimator's
-  register out through a new port.
+- `o_link_tx_valid` falls in the cycle in which `i_rst_n` goes low, by a
+  combinational path from the reset input, which breaks the specification's
+  rule that no output depends combinationally on an input. The
+  specification's own line that reset drops the valid at once asks for it,
+  so the two rules disagree. The fix is to let the valid fall at the first
+  reset edge, as every other control output does. It was found after the
+  sign-off runs, which time the path with room (it is the worst output path
+  of both layouts and meets the clock), and was not made.
+- The share proof (`make formal`, `share`) proves the coordinator by
+  k-induction at depth 4 at two sockets with every timer at its full length,
+  and so has no cover of a raise, which would come only after the start
+  quiet time of 264,000 cycles. Its simulation run counts raises, answers,
+  reclaims and fills instead.
+- Socket 0's member is checked against the grants that the design's
+  coordinator gives it, which the harness reads at the coordinator's issue
+  port, and the coordinator reference checks those grants on their own.
+  The report fields `H` and `D` are judged over a window of three cycles
+  around the frame's start, and the member's fall by polling every 500
+  cycles, not at the exact edge.
+- The platform checker holds the sockets to the earlier `P` after a
+  lowering until `SHARE_HELD_P` reads the new one, so a release that comes
+  too early shows only if the grants then exceed the new `P`. The end of
+  `share_random` checks that the release comes once the link heals.
+- `SHARE_EPOCH`, `SHARE_RETRY` and `SHARE_LOSS` must each be longer than
+  the round trip of a grant and its answer, a little over three periods at
+  the fabric's latency bound. No `PSLVERR` enforces it, and with shorter
+  times a socket in contact leaves it again and again.
+- In the capped form of the socket fill a socket of weight 0 gets no share
+  above its floor even when it has a want, as the rule gives.
+- The transmitter's turn-taking between a waiting report and a waiting
+  grant is never exercised, because socket 0 sends only grants on the port
+  and every other socket only reports.
+- The socket straps are untimed in the constraints, because the
+  specification requires them to hold still while `i_rst_n` is high.
+- The protocol model keeps one frame in flight per direction and member,
+  fixed demands, equal floors and 2-bit numbers. The case S-11 of the
+  review needs eight probes lost in a row at 4-bit numbers, which no
+  top-level test runs; the model's run covers it.
+- The coordinator proof runs at two sockets and assumes that a report's
+  floor equals the coordinator's and that its `H` is at most its socket's
+  `C` outside the start quiet time, which the protocol model checks but the
+  proof does not.
 - The phase scenarios run at the default, sites1, sites16, bins2 and bins16
   builds. The 4- and 64-core builds run the trackers only in the earlier
   scenarios, with the feature off.
@@ -442,7 +565,10 @@ or hang.
   hold, the reduced sizes meet hold at BC with +7.4 and +4.9 ps, but the
   default build is not laid out. Between flip-flops the synthesized netlist
   meets hold by +3.0 ps, in a run of the same netlist before the timing read
-  the macros' libraries.
+  the macros' libraries. The 16-site and 64-core builds miss hold the same
+  way before repair, by up to 13.7 ps on 24 and 22 paths into the macros'
+  pins (`make synth SYNTH_BUILD=sites16` and `SYNTH_BUILD=cores64`, which
+  list them in `sta_FF.log`), and no path between flip-flops misses.
 - The layout runs at reduced sizes only. The default build (502,832 cells) is
   synthesized and timed by `make synth` but not laid out, and so is the
   64-core build (`make synth SYNTH_BUILD=cores64`). The LDO paths are
