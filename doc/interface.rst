@@ -2334,8 +2334,10 @@ at the edge of a loopback delivery counts as sent for the coordinator's
 timers one edge later, because the coordinator takes one sent grant per
 edge.
 
-Reset drops ``o_link_tx_valid`` at once, and a frame cut by a reset is a
-short frame at its receiver.
+``o_link_tx_valid`` falls at the first edge of reset, as every other control
+output does, and depends on no input combinationally. A beat that the fabric
+accepts in the cycle that this edge ends is on the link, but the frame goes
+no further, and a frame cut by a reset is a short frame at its receiver.
 
 Member
 ~~~~~~

@@ -203,8 +203,8 @@ module wk_share_tx
     end
   end
 
-  // Drop valid in the reset cycle itself
-  assign o_valid = busy_r && i_rst_n;
+  // Valid falls at the first reset edge, as every other control output does
+  assign o_valid = busy_r;
   assign o_sof = busy_r && (beat_r == '0);
   assign o_data = data_r;
   assign o_sent = done;

@@ -137,7 +137,17 @@ void Fabric::edge(const std::vector<LinkOut>& out, const std::vector<bool>& rst_
     Sender& sender = senders_[s];
     const LinkOut& o = out[static_cast<size_t>(s)];
     if (!rst_n[static_cast<size_t>(s)]) {
-      // A reset cuts the frame being sent, which its receiver sees short
+      // A beat offered in the cycle that the first reset edge ends is taken as
+      // any other, since valid falls only at that edge; then the reset cuts the
+      // frame being sent, which its receiver sees short
+      if (o.tx_valid && in_[s].tx_ready) {
+        ++beats_taken_;
+        if (o.tx_sof) {
+          route(s, std::move(sender.beats));
+          sender.beats.clear();
+        }
+        sender.beats.push_back(o.tx_data);
+      }
       route(s, std::move(sender.beats));
       sender.beats.clear();
       sender.held = false;

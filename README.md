@@ -462,14 +462,6 @@ or hang.
   top-level tests pump a resonance in the harness's PDN model, whose sensor
   codes follow the model's voltage in the same cycle. No test uses a sensor
   with a delay of its own.
-- `o_link_tx_valid` falls in the cycle in which `i_rst_n` goes low, by a
-  combinational path from the reset input, which breaks the specification's
-  rule that no output depends combinationally on an input. The
-  specification's own line that reset drops the valid at once asks for it,
-  so the two rules disagree. The fix is to let the valid fall at the first
-  reset edge, as every other control output does. It was found after the
-  sign-off runs, which time the path with room (it is the worst output path
-  of both layouts and meets the clock), and was not made.
 - The share proof (`make formal`, `share`) proves the coordinator by
   k-induction at depth 4 at two sockets with every timer at its full length,
   and so has no cover of a raise, which would come only after the start
