@@ -51,10 +51,12 @@ module wk_log
   logic       [   SOURCE_W-1:0]       pointer_r;
   logic       [NUM_SOURCES-1:0]       request_upper;
   logic       [NUM_SOURCES-1:0]       request_pick;
+  logic       [NUM_SOURCES-1:0]       first;
+  logic       [   SOURCE_W-1:0]       first_index;
+  logic       [   SOURCE_W-1:0]       pointer_next;
+  logic       [LOG_ENTRY_W-1:0]       first_entry;
   logic       [NUM_SOURCES-1:0]       grant;
-  logic       [   SOURCE_W-1:0]       grant_index;
   logic                               pick;
-  logic       [LOG_ENTRY_W-1:0]       grant_entry;
 
   // Move register
   logic                               move_valid_r;
@@ -93,25 +95,30 @@ module wk_log
   end
 
   assign request_pick = (request_upper != '0) ? request_upper : hold_valid_r;
-  assign grant = pick ? (request_pick & (~request_pick + NUM_SOURCES'(1))) : '0;
+  assign first = request_pick & (~request_pick + NUM_SOURCES'(1));
 
-  // Encode the grant and select its entry
+  // Encode the first held source and select its entry whether or not the
+  // arbiter picks at this edge, so that a pop, which comes late from the bus,
+  // only gates the grant and the register enables
   always_comb begin
-    grant_index = '0;
-    grant_entry = '0;
+    first_index = '0;
+    first_entry = '0;
     for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (grant[source]) begin
-        grant_index = grant_index | SOURCE_W'(source);
-        grant_entry = grant_entry | {hold_time_r[source], hold_event_r[source]};
+      if (first[source]) begin
+        first_index = first_index | SOURCE_W'(source);
+        first_entry = first_entry | {hold_time_r[source], hold_event_r[source]};
       end
     end
   end
+
+  assign pointer_next = (32'(first_index) == NUM_SOURCES - 1) ? '0 : first_index + SOURCE_W'(1);
+  assign grant = pick ? first : '0;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pointer_r <= '0;
     end else if (pick) begin
-      pointer_r <= (32'(grant_index) == NUM_SOURCES - 1) ? '0 : grant_index + SOURCE_W'(1);
+      pointer_r <= pointer_next;
     end
   end
 
@@ -167,7 +174,7 @@ module wk_log
 
   always_ff @(posedge i_clk) begin
     if (pick) begin
-      move_entry_r <= grant_entry;
+      move_entry_r <= first_entry;
     end
   end
 
