@@ -623,8 +623,11 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
      - Every grant has a new sequence number, retries included. Only a
        report that answers the newest grant lowers ``C_s`` to
        ``max(F, H)``, and any other report keeps the pending value.
-     - The protocol model's run ``fault-retry-same-seq`` (``make model``)
-       and ``small.share_s2_retry_reset.1``.
+     - The protocol model's run ``fault-retry-same-seq`` (``make model``),
+       ``small.share_s2_retry_reset.1``, and
+       ``small.share_audit_s2_crossing.1``, in which the answer to the
+       grant crosses its retry and the restarted member's first report
+       must leave ``C_1`` at the retry's value.
    * - S-3
      - The start quiet time used the present contact timeout. A member
        holding a grant with a 40-period timeout behind a cut link kept 300
@@ -728,9 +731,12 @@ sequence in its subsection "Protocol model".
      - high
      - The first report taken after a reclaim, or after the start quiet
        time, does not return the socket to contact.
-     - The model's run ``fault-first-report-returns``. With 4-bit numbers
-       the sequence needs eight probes lost in a row, which no top-level
-       test runs.
+     - The model's run ``fault-first-report-returns``, and
+       ``small.share_audit_first_report.1``, in which an answer to grant 1
+       held across its member's fall and a coordinator restart is the
+       first report after the reclaim and names the new probe number. The
+       rest of the sequence needs eight probes lost in a row with 4-bit
+       numbers, which no top-level test runs.
    * - S-12
      - Probe numbers advanced while a socket was out of contact, so a
        report of an old probe answered a new one after the numbers wrapped.
