@@ -98,6 +98,7 @@ std::vector<std::string> ShareRef::take_messages() {
 }
 
 void ShareRef::reset(const PortSample& s) {
+  reset_seen_ = true;
   socket_id_ = s.socket_id;
   socket_count_ = s.socket_count;
   strap_ = s.share_strap;
@@ -273,6 +274,9 @@ void ShareRef::transmit(const PortSample& s) {
 }
 
 void ShareRef::edge(const PortSample& s, const Inputs& in) {
+  // Take the reset state here when the first reset was one edge long, because the model's first reset edge
+  // does not reach the member; the straps are static and the member reads nothing of cycle 0
+  if (!reset_seen_) reset(s);
   cycle_ = in.cycle;
   event_.reset();
   irq_events_ = irq_next_;

@@ -129,6 +129,7 @@ class ShareRef {
   void note(const std::string& text);
 
   // Straps and settings
+  bool reset_seen_ = false;
   int socket_id_ = 0;
   int socket_count_ = 0;
   bool strap_ = false;
