@@ -238,11 +238,11 @@ void reset_from_random_state(Context& ctx) {
     Platform p(*fresh, straps);
     ShareCoordCheck coord(p);
     try {
-      ctx.info("%d fresh sockets from the random initial state, i_rst_n low for one edge", p.count());
+      fresh->info("%d fresh sockets from the random initial state, i_rst_n low for one edge", p.count());
       p.reset(1);
       int differ = expect_start_state(p, "first reads after the only reset edge", true);
       differ += coord.compare_registers(true);
-      ctx.info("first reads after the reset: %d registers differ", differ);
+      fresh->info("first reads after the reset: %d registers differ", differ);
 
       bring_up_after_reset(p, kNumLevels - 1);
       for (int e = 1; e <= 2; ++e) {
@@ -251,7 +251,7 @@ void reset_from_random_state(Context& ctx) {
         std::snprintf(when, sizeof when, "epoch %d after the reset", e);
         differ = expect_start_state(p, when, false);
         differ += coord.compare_registers(true);
-        ctx.info("%s: %d registers differ", when, differ);
+        fresh->info("%s: %d registers differ", when, differ);
       }
     } catch (const Abort&) {
       coord.finish();
