@@ -210,7 +210,9 @@ void reset_after_settings(Context& ctx) {
     differ += b.coord->compare_registers(true);
     ctx.info("first reads after the reset: %d registers differ", differ);
 
+    // Check each epoch more than 1,000 cycles after its strobe edge, once the targets are registered
     bring_up_after_reset(p, kNumLevels - 1);
+    p.step(2000);
     for (int e = 1; e <= 3; ++e) {
       p.step(8 * kSharePeriod);
       char when[60];
@@ -245,6 +247,7 @@ void reset_from_random_state(Context& ctx) {
       fresh->info("first reads after the reset: %d registers differ", differ);
 
       bring_up_after_reset(p, kNumLevels - 1);
+      p.step(2000);
       for (int e = 1; e <= 2; ++e) {
         p.step(8 * kSharePeriod);
         char when[60];
