@@ -210,7 +210,8 @@ module wk_share
   // Coordinator
 
   wk_share_coord #(
-      .NUM_SOCKETS(NUM_SOCKETS)
+      .NUM_SOCKETS(NUM_SOCKETS),
+      .FLOOR_RESET(FLOOR_RESET)
   ) u_coord (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),

@@ -4,7 +4,8 @@ module wk_share_coord
   import wk_pkg::*;
   import wk_share_pkg::*;
 #(
-    parameter int NUM_SOCKETS = 8
+    parameter int     NUM_SOCKETS = 8,
+    parameter share_t FLOOR_RESET = share_t'(1000)
 ) (
     input  logic                                  i_clk,
     input  logic                                  i_rst_n,
@@ -78,6 +79,7 @@ module wk_share_coord
   logic                                start_state;
   logic                                run;
   logic           [   NUM_SOCKETS-1:0] in_count;
+  platform_t                           floor_total_reset;
 
   // Table and its per-socket timers
   share_entry_t   [   NUM_SOCKETS-1:0] entry_r;
@@ -177,12 +179,25 @@ module wk_share_coord
     end
   end
 
-  // Convert the settings, which hold still while the coordinator runs
+  // Take the socket count times F at reset from the strap, which is static
+  assign floor_total_reset = floor_total(i_socket_count, FLOOR_RESET);
+
+  // Convert the settings, which hold still while the coordinator runs. At a
+  // reset edge the register block resets too, so the settings' reset values
+  // are taken, not the inputs of the cycle that the edge ends.
   always_ff @(posedge i_clk) begin
-    retry_limit_r <= period_cycles(PERIODS_W'(i_cfg.retry));
-    loss_limit_r  <= period_cycles(PERIODS_W'(i_cfg.loss));
-    quiet_limit_r <= period_cycles(PERIODS_W'(i_cfg.timeout) + PERIODS_W'(QUIET_EXTRA_PERIODS));
-    floor_total_r <= floor_total(i_socket_count, i_cfg.floor_value);
+    if (!i_rst_n) begin
+      retry_limit_r <= period_cycles(PERIODS_W'(SHARE_RETRY_RESET));
+      loss_limit_r  <= period_cycles(PERIODS_W'(SHARE_LOSS_RESET));
+      quiet_limit_r <= period_cycles(PERIODS_W'(SHARE_TIMEOUT_RESET) +
+                                     PERIODS_W'(QUIET_EXTRA_PERIODS));
+      floor_total_r <= floor_total_reset;
+    end else begin
+      retry_limit_r <= period_cycles(PERIODS_W'(i_cfg.retry));
+      loss_limit_r  <= period_cycles(PERIODS_W'(i_cfg.loss));
+      quiet_limit_r <= period_cycles(PERIODS_W'(i_cfg.timeout) + PERIODS_W'(QUIET_EXTRA_PERIODS));
+      floor_total_r <= floor_total(i_socket_count, i_cfg.floor_value);
+    end
   end
 
   // Socket conditions from the registers
@@ -399,7 +414,7 @@ module wk_share_coord
       for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
         entry_r[socket] <= '0;
         if (start_state && in_count[socket]) begin
-          entry_r[socket].committed <= i_cfg.floor_value;
+          entry_r[socket].committed <= i_rst_n ? i_cfg.floor_value : FLOOR_RESET;
         end
       end
       last_value_r <= '0;
@@ -518,8 +533,13 @@ module wk_share_coord
   // Sum, held P and the run status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || begin_run) begin
-      sum_r <= start_state ? floor_total_r : '0;
-      held_r <= start_state ? i_cfg.platform : '0;
+      if (!i_rst_n) begin
+        sum_r  <= start_state ? floor_total_reset : '0;
+        held_r <= start_state ? floor_total_reset : '0;
+      end else begin
+        sum_r  <= floor_total_r;
+        held_r <= i_cfg.platform;
+      end
       start_quiet_r <= start_state;
       start_timer_r <= start_state ? timer_t'(1) : '0;
       mismatch_seen_r <= 1'b0;
