@@ -108,7 +108,7 @@ module wk_share
   assign coordinator = i_socket_id == '0;
   assign active = i_enable && coordinator;
 
-  // Put S in the budget from the edge after the enable is set, and take it out likewise
+  // Keep S in the budget until the edge after the enable is cleared
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       share_enable_r <= i_enable_reset;
@@ -183,7 +183,9 @@ module wk_share
       .o_regained     (member_regained)
   );
 
-  assign o_share_enable = share_enable_r;
+  // Cap the budget from the cycle after the edge that sets the enable, so that a
+  // pass that starts there samples S
+  assign o_share_enable = i_enable || share_enable_r;
 
   // Hold a loopback report while a port report is taken
   // The coordinator takes one report a cycle and the port report goes first, so the loopback
