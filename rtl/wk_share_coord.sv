@@ -421,15 +421,6 @@ module wk_share_coord
       issued_r <= '0;
       heard_r <= '0;
     end else if (run) begin
-      if (fill_done) begin
-        for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-          if (in_count[socket]) begin
-            entry_r[socket].target <= fill_target[socket];
-          end
-          entry_r[socket].held <= 1'b0;
-        end
-      end
-
       for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
         if (leave[socket]) begin
           entry_r[socket].state <= SOCKET_QUIET;
@@ -490,6 +481,17 @@ module wk_share_coord
         default: begin
         end
       endcase
+
+      // Register the targets last, so that their held clear wins over a held
+      // issue in the same cycle, which raises toward the old target
+      if (fill_done) begin
+        for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
+          if (in_count[socket]) begin
+            entry_r[socket].target <= fill_target[socket];
+          end
+          entry_r[socket].held <= 1'b0;
+        end
+      end
     end
   end
 
