@@ -75,8 +75,7 @@ module wk_share_coord
 
   // Run control
   logic                                active_r;
-  logic                                begin_run;
-  logic                                start_state;
+  logic                                start_cycle;
   logic                                run;
   logic           [   NUM_SOCKETS-1:0] in_count;
   platform_t                           floor_total_reset;
@@ -110,6 +109,14 @@ module wk_share_coord
   timer_t                              loss_limit_r;
   timer_t                              quiet_limit_r;
   platform_t                           floor_total_r;
+
+  // Table and status as the cycle reads them
+  share_entry_t   [   NUM_SOCKETS-1:0] entry;
+  platform_t                           sum;
+  platform_t                           held;
+  logic                                start_quiet;
+  logic                                mismatch_seen;
+  logic           [SHARE_EPOCHS_W-1:0] epochs;
 
   // Socket conditions
   logic           [   NUM_SOCKETS-1:0] in_contact;
@@ -163,9 +170,12 @@ module wk_share_coord
   logic           [   NUM_SOCKETS-1:0] leave;
   logic           [   NUM_SOCKETS-1:0] drop_mask;
 
-  assign begin_run = !i_rst_n ? i_active_reset : (i_active && !active_r);
-  assign start_state = !i_rst_n ? i_active_reset : 1'b1;
-  assign run = i_rst_n && i_active && active_r;
+  // The edge that sets ENABLE is the start edge, but the coordinator sees
+  // ENABLE one cycle after it. So in that first cycle the table and status are
+  // read at their start values, which its edge writes back, and the state that
+  // software cannot read is held at its start value while stopped.
+  assign run = i_rst_n && i_active;
+  assign start_cycle = run && !active_r;
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_count
     assign in_count[socket] = (SOCKET_W + 1)'(socket) < (SOCKET_W + 1)'(i_socket_count);
@@ -200,28 +210,45 @@ module wk_share_coord
     end
   end
 
+  // Read the start values in the first cycle of a run started by software
+  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_start
+    always_comb begin
+      entry[socket] = entry_r[socket];
+      if (start_cycle) begin
+        entry[socket] = '0;
+        if (in_count[socket]) entry[socket].committed = i_cfg.floor_value;
+      end
+    end
+  end
+
+  assign sum = start_cycle ? floor_total_r : sum_r;
+  assign held = start_cycle ? i_cfg.platform : held_r;
+  assign start_quiet = start_cycle || start_quiet_r;
+  assign mismatch_seen = !start_cycle && mismatch_seen_r;
+  assign epochs = start_cycle ? '0 : epochs_r;
+
   // Socket conditions from the registers
   assign start_expired = (start_timer_r >= timer_t'(START_QUIET_CYCLES));
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_due
-    assign in_contact[socket] = in_count[socket] && (entry_r[socket].state == SOCKET_CONTACT);
-    assign in_out[socket] = in_count[socket] && (entry_r[socket].state == SOCKET_OUT);
-    assign in_start[socket] = in_count[socket] && (entry_r[socket].state == SOCKET_START);
+    assign in_contact[socket] = in_count[socket] && (entry[socket].state == SOCKET_CONTACT);
+    assign in_out[socket] = in_count[socket] && (entry[socket].state == SOCKET_OUT);
+    assign in_start[socket] = in_count[socket] && (entry[socket].state == SOCKET_START);
     assign sent_now[socket] = i_grant_sent && (i_grant_sent_socket == SOCKET_W'(socket));
 
     assign loss_due[socket] = in_contact[socket] && loss_run_r[socket] &&
         (loss_timer_r[socket] >= loss_limit_r);
 
     assign reclaim_due[socket] = in_count[socket] &&
-        (((entry_r[socket].state == SOCKET_QUIET) && (sent_timer_r[socket] >= quiet_limit_r)) ||
-         ((entry_r[socket].state == SOCKET_START) && start_quiet_r && start_expired));
+        (((entry[socket].state == SOCKET_QUIET) && (sent_timer_r[socket] >= quiet_limit_r)) ||
+         ((entry[socket].state == SOCKET_START) && start_quiet && start_expired));
 
     assign retry_due[socket] = in_contact[socket] && !loss_due[socket] &&
-        (entry_r[socket].unanswered != '0) && newest_sent_r[socket] &&
+        (entry[socket].unanswered != '0) && newest_sent_r[socket] &&
         (sent_timer_r[socket] >= retry_limit_r);
 
-    assign held_due[socket] = in_contact[socket] && entry_r[socket].held &&
-        (entry_r[socket].unanswered == '0) && (sum_r < i_cfg.platform);
+    assign held_due[socket] = in_contact[socket] && entry[socket].held &&
+        (entry[socket].unanswered == '0) && (sum < i_cfg.platform);
   end
 
   // Take the report of the cycle. The loopback holds its report while a port
@@ -240,18 +267,18 @@ module wk_share_coord
   assign epoch = run && i_period_strobe && (strobe_count_r >= i_cfg.epoch - 1'b1);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
+    if (!run) begin
       strobe_count_r <= '0;
-    end else if (run && i_period_strobe) begin
+    end else if (i_period_strobe) begin
       strobe_count_r <= epoch ? '0 : strobe_count_r + 1'b1;
     end
   end
 
   // Run the fill on a copy of the table
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_copy
-    assign copy_committed[socket] = in_count[socket] ? entry_r[socket].committed : '0;
-    assign copy_demand[socket] = entry_r[socket].report_demand;
-    assign copy_weight[socket] = entry_r[socket].report_weight;
+    assign copy_committed[socket] = in_count[socket] ? entry[socket].committed : '0;
+    assign copy_demand[socket] = entry[socket].report_demand;
+    assign copy_weight[socket] = entry[socket].report_weight;
   end
 
   wk_share_fill #(
@@ -278,10 +305,10 @@ module wk_share_coord
   assign first_probe = copy_out_r[first_sel] && in_out[first_sel];
   assign first_issue = (issue_first_r != '0) && (first_probe ||
       (copy_contact_r[first_sel] && in_contact[first_sel] && !loss_due[first_sel] &&
-       (entry_r[first_sel].target <= entry_r[first_sel].committed)));
+       (entry[first_sel].target <= entry[first_sel].committed)));
   assign first_defer = (issue_first_r != '0) && copy_contact_r[first_sel] &&
       in_contact[first_sel] && !loss_due[first_sel] &&
-      (entry_r[first_sel].target > entry_r[first_sel].committed);
+      (entry[first_sel].target > entry[first_sel].committed);
   assign second_issue = (issue_first_r == '0) && (issue_second_r != '0) &&
       in_contact[second_sel] && !loss_due[second_sel];
 
@@ -313,7 +340,7 @@ module wk_share_coord
     end
   end
 
-  assign sel_entry = entry_r[sel];
+  assign sel_entry = entry[sel];
 
   // Judge the report
   assign report_answer = report.ack && issued_r[sel] && (report.seq == sel_entry.seq);
@@ -330,13 +357,13 @@ module wk_share_coord
 
   // Raise from the headroom. The candidates are formed side by side so that
   // the table update stays one cycle.
-  assign headroom = (sum_r < i_cfg.platform) ? i_cfg.platform - sum_r : '0;
+  assign headroom = (sum < i_cfg.platform) ? i_cfg.platform - sum : '0;
   assign rise = {1'b0, sel_entry.target} - {1'b0, sel_entry.committed};
   assign rise_fits = (PLATFORM_W'(rise[SHARE_W-1:0]) <= headroom);
 
   always_comb begin
     committed_nxt = sel_entry.committed;
-    sum_nxt = sum_r;
+    sum_nxt = sum;
     grant_value = sel_entry.committed;
     grant_held = 1'b0;
     unique case (op)
@@ -345,18 +372,18 @@ module wk_share_coord
           committed_nxt = sel_entry.committed;
         end else if (report_answer) begin
           committed_nxt = report_top;
-          sum_nxt = sum_r - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(report_top);
+          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(report_top);
         end else if (sel_entry.pending > report_top) begin
           committed_nxt = sel_entry.pending;
-          sum_nxt = sum_r - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(sel_entry.pending);
+          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(sel_entry.pending);
         end else begin
           committed_nxt = report_top;
-          sum_nxt = sum_r - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(report_top);
+          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(report_top);
         end
       end
       OP_RECLAIM: begin
         committed_nxt = reclaim_value;
-        sum_nxt = sum_r - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(reclaim_value);
+        sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(reclaim_value);
       end
       OP_DECREASE: begin
         grant_value = sel_entry.target;
@@ -372,11 +399,11 @@ module wk_share_coord
           grant_value = sel_entry.target;
         end else if (rise_fits) begin
           committed_nxt = sel_entry.target;
-          sum_nxt = sum_r - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(sel_entry.target);
+          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(sel_entry.target);
           grant_value = sel_entry.target;
         end else begin
           committed_nxt = sel_entry.committed + headroom[SHARE_W-1:0];
-          sum_nxt = (sum_r < i_cfg.platform) ? i_cfg.platform : sum_r;
+          sum_nxt = (sum < i_cfg.platform) ? i_cfg.platform : sum;
           grant_value = sel_entry.committed + headroom[SHARE_W-1:0];
           grant_held = 1'b1;
         end
@@ -410,17 +437,22 @@ module wk_share_coord
 
   // Update the table
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
-      for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-        entry_r[socket] <= '0;
-        if (start_state && in_count[socket]) begin
-          entry_r[socket].committed <= i_rst_n ? i_cfg.floor_value : FLOOR_RESET;
-        end
-      end
+    if (!run) begin
       last_value_r <= '0;
       issued_r <= '0;
       heard_r <= '0;
+    end
+
+    if (!i_rst_n) begin
+      for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
+        entry_r[socket] <= '0;
+        if (i_active_reset && in_count[socket]) begin
+          entry_r[socket].committed <= FLOOR_RESET;
+        end
+      end
     end else if (run) begin
+      entry_r <= entry;
+
       for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
         if (leave[socket]) begin
           entry_r[socket].state <= SOCKET_QUIET;
@@ -497,12 +529,12 @@ module wk_share_coord
 
   // Keep the timers of each socket
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
+    if (!run) begin
       sent_timer_r  <= '0;
       loss_timer_r  <= '0;
       loss_run_r    <= '0;
       newest_sent_r <= '0;
-    end else if (run) begin
+    end else begin
       for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
         if (sent_now[socket]) begin
           sent_timer_r[socket] <= timer_t'(1);
@@ -524,7 +556,7 @@ module wk_share_coord
             loss_timer_r[socket] <= loss_timer_r[socket] + 1'b1;
           end
         end else if (sent_now[socket] && in_contact[socket] &&
-                     (entry_r[socket].unanswered != '0)) begin
+                     (entry[socket].unanswered != '0)) begin
           loss_run_r[socket]   <= 1'b1;
           loss_timer_r[socket] <= timer_t'(1);
         end
@@ -534,46 +566,39 @@ module wk_share_coord
 
   // Sum, held P and the run status
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
-      if (!i_rst_n) begin
-        sum_r  <= start_state ? floor_total_reset : '0;
-        held_r <= start_state ? floor_total_reset : '0;
-      end else begin
-        sum_r  <= floor_total_r;
-        held_r <= i_cfg.platform;
-      end
-      start_quiet_r <= start_state;
-      start_timer_r <= start_state ? timer_t'(1) : '0;
+    if (!i_rst_n) begin
+      sum_r <= i_active_reset ? floor_total_reset : '0;
+      held_r <= i_active_reset ? floor_total_reset : '0;
+      start_quiet_r <= i_active_reset;
       mismatch_seen_r <= 1'b0;
       epochs_r <= '0;
     end else if (run) begin
       sum_r <= sum_nxt;
-      if (sum_r <= i_cfg.platform) begin
-        held_r <= i_cfg.platform;
-      end
-      if (start_quiet_r && !start_expired) begin
-        start_timer_r <= start_timer_r + 1'b1;
-      end
-      if ((in_start & ~(((op == OP_RECLAIM) ? NUM_SOCKETS'(1) : '0) << sel)) == '0) begin
-        start_quiet_r <= 1'b0;
-      end
-      if ((op == OP_REPORT) && report_mismatch) begin
-        mismatch_seen_r <= 1'b1;
-      end
-      if (fill_done) begin
-        epochs_r <= epochs_r + 1'b1;
-      end
+      held_r <= (sum <= i_cfg.platform) ? i_cfg.platform : held;
+      start_quiet_r <= start_quiet &&
+          ((in_start & ~(((op == OP_RECLAIM) ? NUM_SOCKETS'(1) : '0) << sel)) != '0);
+      mismatch_seen_r <= mismatch_seen || ((op == OP_REPORT) && report_mismatch);
+      epochs_r <= epochs + SHARE_EPOCHS_W'(fill_done);
+    end
+  end
+
+  // Time the start quiet time from the start edge
+  always_ff @(posedge i_clk) begin
+    if (!run) begin
+      start_timer_r <= timer_t'(1);
+    end else if (start_quiet && !start_expired) begin
+      start_timer_r <= start_timer_r + 1'b1;
     end
   end
 
   // Copy the table at the epoch and issue once the targets are in
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
+    if (!run) begin
       copy_contact_r <= '0;
       copy_out_r <= '0;
       issue_first_r <= '0;
       issue_second_r <= '0;
-    end else if (run) begin
+    end else begin
       if (epoch) begin
         copy_contact_r <= in_contact;
         copy_out_r <= in_out;
@@ -603,22 +628,20 @@ module wk_share_coord
   assign drop_mask = drop_pending_r | leave;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
+    if (!run) begin
       drop_pending_r <= '0;
       o_slot_drop <= 1'b0;
       o_slot_drop_socket <= '0;
-    end else if (run) begin
+    end else begin
       drop_pending_r <= drop_mask & ~(NUM_SOCKETS'(1) << first_socket(drop_mask));
       o_slot_drop <= (drop_mask != '0);
       o_slot_drop_socket <= SOCKET_W'(first_socket(drop_mask));
-    end else begin
-      o_slot_drop <= 1'b0;
     end
   end
 
   // Register the grant
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || begin_run) begin
+    if (!i_rst_n) begin
       o_grant_valid <= 1'b0;
       o_grant <= '0;
     end else begin
@@ -646,12 +669,12 @@ module wk_share_coord
     end
   end
 
-  assign o_table = entry_r;
-  assign o_status.start_quiet = start_quiet_r;
-  assign o_status.mismatch_seen = mismatch_seen_r;
-  assign o_status.epochs = epochs_r;
-  assign o_status.sum = sum_r;
-  assign o_status.held_platform = held_r;
+  assign o_table = entry;
+  assign o_status.start_quiet = start_quiet;
+  assign o_status.mismatch_seen = mismatch_seen;
+  assign o_status.epochs = epochs;
+  assign o_status.sum = sum;
+  assign o_status.held_platform = held;
 
   // Assertions in one-expression form, so that the proof reads them too.
   // They are kept out of synthesis but not out of the proof, which defines
@@ -683,13 +706,13 @@ module wk_share_coord
     entry_total = '0;
     start_total = '0;
     for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-      entry_total = entry_total + CHECK_W'(entry_r[socket].committed);
+      entry_total = entry_total + CHECK_W'(entry[socket].committed);
       if (in_start[socket]) begin
         start_total = start_total + CHECK_W'(
-            (entry_r[socket].report_seen && (entry_r[socket].report_floor > i_cfg.floor_value)) ?
-            entry_r[socket].report_floor : i_cfg.floor_value);
+            (entry[socket].report_seen && (entry[socket].report_floor > i_cfg.floor_value)) ?
+            entry[socket].report_floor : i_cfg.floor_value);
       end else begin
-        start_total = start_total + CHECK_W'(entry_r[socket].committed);
+        start_total = start_total + CHECK_W'(entry[socket].committed);
       end
     end
   end
@@ -697,17 +720,17 @@ module wk_share_coord
 
   // Table sum
   a_sum_entries :
-  assert property (@(posedge i_clk) !i_rst_n || (CHECK_W'(sum_r) == entry_total));
+  assert property (@(posedge i_clk) !i_rst_n || (CHECK_W'(sum) == entry_total));
 
   a_sum_held :
-  assert property (@(posedge i_clk) !run || start_quiet_r || mismatch_seen_r || (sum_r <= held_r));
+  assert property (@(posedge i_clk) !run || start_quiet || mismatch_seen || (sum <= held));
 
   a_start_held :
-  assert property (@(posedge i_clk) !run || mismatch_seen_r || (start_total <= CHECK_W'(held_r)));
+  assert property (@(posedge i_clk) !run || mismatch_seen || (start_total <= CHECK_W'(held)));
 
   // A raise only from headroom, and every grant within its socket's C
   a_issue_headroom :
-  assert property (@(posedge i_clk) !run || !issue || (sum_nxt <= sum_r) ||
+  assert property (@(posedge i_clk) !run || !issue || (sum_nxt <= sum) ||
       (sum_nxt <= i_cfg.platform));
 
   a_grant_committed :
@@ -732,47 +755,47 @@ module wk_share_coord
 
   // Every START socket inside the start quiet time
   a_start_quiet :
-  assert property (@(posedge i_clk) !run || (in_start == '0) || start_quiet_r);
+  assert property (@(posedge i_clk) !run || (in_start == '0) || start_quiet);
 
   // Per socket, while running
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_check
     a_pending_bound :
-    assert property (@(posedge i_clk) !i_rst_n || !entry_r[socket].pending_valid ||
-        (entry_r[socket].pending <= entry_r[socket].committed));
+    assert property (@(posedge i_clk) !i_rst_n || !entry[socket].pending_valid ||
+        (entry[socket].pending <= entry[socket].committed));
 
     a_pending_count :
     assert property (@(posedge i_clk) !i_rst_n ||
-        (entry_r[socket].pending_valid == (entry_r[socket].unanswered != '0)));
+        (entry[socket].pending_valid == (entry[socket].unanswered != '0)));
 
     a_pending_clear :
-    assert property (@(posedge i_clk) !i_rst_n || entry_r[socket].pending_valid ||
-        (entry_r[socket].pending == '0));
+    assert property (@(posedge i_clk) !i_rst_n || entry[socket].pending_valid ||
+        (entry[socket].pending == '0));
 
     a_last_value :
-    assert property (@(posedge i_clk) !i_rst_n || !entry_r[socket].pending_valid ||
-        (last_value_r[socket] <= entry_r[socket].pending));
+    assert property (@(posedge i_clk) !i_rst_n || !entry[socket].pending_valid ||
+        (last_value_r[socket] <= entry[socket].pending));
 
     a_floor_bound :
     assert property (@(posedge i_clk) !run || !in_count[socket] ||
-        (entry_r[socket].committed >= i_cfg.floor_value));
+        (entry[socket].committed >= i_cfg.floor_value));
 
     a_floor_kept :
-    assert property (@(posedge i_clk) !run || !entry_r[socket].report_seen ||
-        entry_r[socket].mismatch || (entry_r[socket].report_floor == i_cfg.floor_value));
+    assert property (@(posedge i_clk) !run || !entry[socket].report_seen ||
+        entry[socket].mismatch || (entry[socket].report_floor == i_cfg.floor_value));
 
     a_mismatch_seen :
-    assert property (@(posedge i_clk) !run || !entry_r[socket].mismatch || mismatch_seen_r);
+    assert property (@(posedge i_clk) !run || !entry[socket].mismatch || mismatch_seen);
 
     a_outside_count :
-    assert property (@(posedge i_clk) !i_rst_n || in_count[socket] || (entry_r[socket] == '0));
+    assert property (@(posedge i_clk) !i_rst_n || in_count[socket] || (entry[socket] == '0));
 
     a_start_unsent :
     assert property (@(posedge i_clk) !run || !in_start[socket] ||
-        (!issued_r[socket] && !entry_r[socket].pending_valid));
+        (!issued_r[socket] && !entry[socket].pending_valid));
 
     a_contact_count :
-    assert property (@(posedge i_clk) !run || (entry_r[socket].state != SOCKET_CONTACT) ||
-        (entry_r[socket].unanswered < unanswered_t'(SHARE_ACK_LIMIT)));
+    assert property (@(posedge i_clk) !run || (entry[socket].state != SOCKET_CONTACT) ||
+        (entry[socket].unanswered < unanswered_t'(SHARE_ACK_LIMIT)));
   end
 `endif
   `undef WK_SHARE_COORD_CHECKS
