@@ -4,7 +4,8 @@ module fv_share_coord
   import wk_pkg::*;
   import wk_share_pkg::*;
 #(
-    parameter int FV_SOCKETS = 2
+    parameter int     FV_SOCKETS     = 2,
+    parameter share_t FV_FLOOR_RESET = share_t'(1000)
 ) (
     input logic          i_clk,
     input logic          i_rst_n,
@@ -24,7 +25,10 @@ module fv_share_coord
 
   logic                                 first_r;
   logic                                 second_r;
+  logic                                 reset_r;
+  logic                                 active_r;
   share_cfg_t                           cfg_r;
+  share_cfg_t                           cfg_reset;
   logic                [   TOTAL_W-1:0] floor_total;
 
   logic                                 grant_valid;
@@ -40,7 +44,8 @@ module fv_share_coord
   share_entry_t                         loop_entry;
 
   wk_share_coord #(
-      .NUM_SOCKETS(FV_SOCKETS)
+      .NUM_SOCKETS(FV_SOCKETS),
+      .FLOOR_RESET(FV_FLOOR_RESET)
   ) u_coord (
       .i_clk              (i_clk),
       .i_rst_n            (i_rst_n),
@@ -74,13 +79,31 @@ module fv_share_coord
   always @(posedge i_clk) begin
     first_r <= 1'b0;
     second_r <= first_r;
+    reset_r <= !i_rst_n;
+    active_r <= i_rst_n && i_active;
     cfg_r <= i_cfg;
   end
 
   assume property (@(posedge i_clk) !second_r || !i_rst_n);
 
-  // Settings held, P at least twice F, every time at least one period
-  assume property (@(posedge i_clk) first_r || (i_cfg == cfg_r));
+  // Settings of the register block's reset
+  always_comb begin
+    cfg_reset             = '0;
+    cfg_reset.platform    = platform_t'(FV_SOCKETS) * platform_t'(FV_FLOOR_RESET);
+    cfg_reset.floor_value = FV_FLOOR_RESET;
+    cfg_reset.weight      = SHARE_WEIGHT_RESET;
+    cfg_reset.epoch       = SHARE_EPOCH_RESET;
+    cfg_reset.timeout     = SHARE_TIMEOUT_RESET;
+    cfg_reset.retry       = SHARE_RETRY_RESET;
+    cfg_reset.loss        = SHARE_LOSS_RESET;
+  end
+
+  // Settings at their reset values after a reset edge, changed only while the
+  // coordinator is stopped in the cycle before and the cycle of the change, P
+  // at least twice F, and every time at least one period
+  assume property (@(posedge i_clk) first_r || !reset_r || (i_cfg == cfg_reset));
+  assume property (@(posedge i_clk) first_r || reset_r || (i_cfg == cfg_r) ||
+      (!active_r && !(i_rst_n && i_active)));
   assume property (@(posedge i_clk) TOTAL_W'(i_cfg.platform) >= floor_total);
   assume property (@(posedge i_clk) (i_cfg.epoch != '0) && (i_cfg.timeout != '0) &&
       (i_cfg.retry != '0) && (i_cfg.loss != '0));
@@ -108,13 +131,14 @@ module fv_share_coord
 
   assume property (@(posedge i_clk) !i_grant_sent || (i_grant_sent_socket < COUNT));
 
-  // The table within P outside the start quiet time, with P held
+  // The table within P outside the start quiet time while the coordinator
+  // runs, with P held
   a_held_platform :
-  assert property (@(posedge i_clk) first_r || !i_rst_n ||
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !i_active ||
       (status.held_platform == i_cfg.platform));
 
   a_platform :
-  assert property (@(posedge i_clk) first_r || !i_rst_n || status.start_quiet ||
+  assert property (@(posedge i_clk) first_r || !i_rst_n || !i_active || status.start_quiet ||
       (TOTAL_W'(status.sum) <= TOTAL_W'(i_cfg.platform)));
 
   a_no_mismatch :

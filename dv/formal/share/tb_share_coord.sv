@@ -5,6 +5,7 @@ module tb_share_coord;
   import wk_share_pkg::*;
 
   localparam int SOCKETS = 2;
+  localparam share_t FLOOR_RESET = share_t'(1000);
   localparam int CYCLES = 3000000;
   localparam int PASS_CYCLES = 180;
   localparam int FRAME_CYCLES = 7;
@@ -15,6 +16,8 @@ module tb_share_coord;
   logic          rst_n;
   logic          active;
   share_cfg_t    cfg;
+  share_cfg_t    cfg_drawn;
+  share_cfg_t    cfg_reset;
   logic          period_strobe;
   logic          port_valid;
   share_report_t port_report;
@@ -81,7 +84,8 @@ module tb_share_coord;
   int            copy_floor;
 
   fv_share_coord #(
-      .FV_SOCKETS(SOCKETS)
+      .FV_SOCKETS    (SOCKETS),
+      .FV_FLOOR_RESET(FLOOR_RESET)
   ) u_fv (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
@@ -213,13 +217,13 @@ module tb_share_coord;
   task automatic draw_settings();
     int floor_value;
     floor_value = $urandom_range(50, 3000);
-    cfg.floor_value = share_t'(floor_value);
-    cfg.platform = platform_t'(SOCKETS * floor_value + $urandom_range(0, 4 * floor_value));
-    cfg.weight = weight_t'(1);
-    cfg.epoch = share_periods_t'($urandom_range(2, 6));
-    cfg.timeout = share_timeout_t'($urandom_range(1, 4));
-    cfg.retry = share_periods_t'($urandom_range(2, 4));
-    cfg.loss = share_periods_t'($urandom_range(3, 8));
+    cfg_drawn.floor_value = share_t'(floor_value);
+    cfg_drawn.platform = platform_t'(SOCKETS * floor_value + $urandom_range(0, 4 * floor_value));
+    cfg_drawn.weight = weight_t'(1);
+    cfg_drawn.epoch = share_periods_t'($urandom_range(2, 6));
+    cfg_drawn.timeout = share_timeout_t'($urandom_range(1, 4));
+    cfg_drawn.retry = share_periods_t'($urandom_range(2, 4));
+    cfg_drawn.loss = share_periods_t'($urandom_range(3, 8));
     local_budget = $urandom_range(floor_value, 6 * floor_value);
     latency = $urandom_range(10, 1500);
     loss_percent = $urandom_range(0, 10);
@@ -400,6 +404,15 @@ module tb_share_coord;
     if ($test$plusargs("dump")) $dumpvars;
     trace = $test$plusargs("trace");
     draw_settings();
+    cfg_reset = '0;
+    cfg_reset.platform = platform_t'(SOCKETS * int'(FLOOR_RESET));
+    cfg_reset.floor_value = FLOOR_RESET;
+    cfg_reset.weight = SHARE_WEIGHT_RESET;
+    cfg_reset.epoch = SHARE_EPOCH_RESET;
+    cfg_reset.timeout = SHARE_TIMEOUT_RESET;
+    cfg_reset.retry = SHARE_RETRY_RESET;
+    cfg_reset.loss = SHARE_LOSS_RESET;
+    cfg = cfg_drawn;
     cycle = 0;
     period_count = 0;
     grants = 0;
@@ -417,7 +430,7 @@ module tb_share_coord;
     cut_down = 1'b0;
     cut_up = 1'b0;
     rst_n = 1'b0;
-    active = 1'b1;
+    active = 1'b0;
     period_strobe = 1'b0;
     port_valid = 1'b0;
     port_report = '0;
@@ -438,8 +451,15 @@ module tb_share_coord;
         "tb_share_coord: F %0d, P %0d, epoch %0d, T %0d, retry %0d, loss %0d, latency %0d, loss %0d%%",
         cfg.floor_value, cfg.platform, cfg.epoch, cfg.timeout, cfg.retry, cfg.loss, latency,
         loss_percent);
+    // Reset with the settings at their reset values, then write the drawn
+    // settings while the coordinator is stopped and start it
+    cfg = cfg_reset;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+    cfg <= cfg_drawn;
+    repeat (3) @(posedge clk);
+    active <= 1'b1;
 
     for (int step = 0; step < CYCLES; step++) begin
       cycle++;
@@ -451,9 +471,23 @@ module tb_share_coord;
       if ($urandom_range(cut_up ? 99999 : 999999) == 0) cut_up = ~cut_up;
       if ($urandom_range(299999) == 0) weight[$urandom_range(1)] = $urandom_range(0, 8);
       if (step == CYCLES / 3) active <= 1'b0;
+      if (step == CYCLES / 3 + 50) begin
+        cfg_drawn.platform = platform_t'(SOCKETS * int'(cfg.floor_value) +
+                                         $urandom_range(0, 4 * int'(cfg.floor_value)));
+        cfg <= cfg_drawn;
+      end
       if (step == CYCLES / 3 + 100) active <= 1'b1;
+
+      // A reset takes the settings to their reset values at its first edge,
+      // and the drawn ones are written again before the coordinator restarts
       if (step == 2 * CYCLES / 3) rst_n <= 1'b0;
+      if (step == 2 * CYCLES / 3 + 1) begin
+        cfg <= cfg_reset;
+        active <= 1'b0;
+      end
       if (step == 2 * CYCLES / 3 + 3) rst_n <= 1'b1;
+      if (step == 2 * CYCLES / 3 + 6) cfg <= cfg_drawn;
+      if (step == 2 * CYCLES / 3 + 9) active <= 1'b1;
       if (step % 500000 == 0) begin
         $display("tb_share_coord: cycle %0d, %0d grants, %0d raises, %0d answers, %0d fills", step,
                  grants, raises, answers, fills);

@@ -1,12 +1,14 @@
 # The sharing coordinator at two sockets, with free reports, answers, sent strobes,
-# period strobes, enables and resets after the first two cycles, and P and the other
-# settings held. Reports carry the coordinator's F, socket 0 reports only on the
+# period strobes, enables and resets after the first two cycles. The settings are at
+# their reset values after a reset edge, as the register block's are, and change only
+# while the coordinator is stopped in the cycle before and the cycle of the change, with
+# P at least 2F. Reports carry the coordinator's F, socket 0 reports only on the
 # loopback, one report comes a cycle, and a report holds at most its socket's C except
 # in START, as the members and the link guarantee.
 # prove: k-induction over the coordinator's own assertions and the wrapper's checks that
-# the sum of C stays within P outside the start quiet time and that a grant never exceeds
-# its socket's C. The induction closes from depth 3, and depth 4 runs faster. The times
-# are not shortened, because no check rests on a timer.
+# the sum of C stays within P outside the start quiet time while the coordinator runs
+# and that a grant never exceeds its socket's C. The times are not shortened, because
+# no check rests on a timer.
 # No cover task: every raise comes after the start quiet time of 264,000 cycles, which a
 # bounded run cannot reach. The simulation run of the same checks (tb_share_coord) counts
 # raises, answers, reclaims and fills instead.
