@@ -170,12 +170,16 @@ module wk_share_coord
   logic           [   NUM_SOCKETS-1:0] leave;
   logic           [   NUM_SOCKETS-1:0] drop_mask;
 
+  // Only the register updates look at the reset, which reaches them last. The
+  // table logic runs on the enable alone, since every register it feeds is
+  // reset at a reset edge anyway.
+  //
   // The edge that sets ENABLE is the start edge, but the coordinator sees
   // ENABLE one cycle after it. So in that first cycle the table and status are
   // read at their start values, which its edge writes back, and the state that
   // software cannot read is held at its start value while stopped.
   assign run = i_rst_n && i_active;
-  assign start_cycle = run && !active_r;
+  assign start_cycle = i_active && !active_r;
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_count
     assign in_count[socket] = (SOCKET_W + 1)'(socket) < (SOCKET_W + 1)'(i_socket_count);
@@ -264,7 +268,7 @@ module wk_share_coord
   end
 
   // Epoch strobes counted from the start edge
-  assign epoch = run && i_period_strobe && (strobe_count_r >= i_cfg.epoch - 1'b1);
+  assign epoch = i_active && i_period_strobe && (strobe_count_r >= i_cfg.epoch - 1'b1);
 
   always_ff @(posedge i_clk) begin
     if (!run) begin
@@ -286,7 +290,7 @@ module wk_share_coord
   ) u_fill (
       .i_clk      (i_clk),
       .i_rst_n    (i_rst_n),
-      .i_stop     (!run),
+      .i_stop     (!i_active),
       .i_start    (epoch),
       .i_platform (i_cfg.platform),
       .i_floor    (i_cfg.floor_value),
@@ -317,7 +321,7 @@ module wk_share_coord
   always_comb begin
     op  = OP_NONE;
     sel = '0;
-    if (run) begin
+    if (i_active) begin
       if (report_valid) begin
         op  = OP_REPORT;
         sel = SLOT_W'(report.socket);
