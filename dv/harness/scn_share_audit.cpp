@@ -293,3 +293,82 @@ WK_SCENARIO(share_audit_quiet_report, "every report of a quiet socket is taken i
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
   });
 }
+
+// S-4 with no later grant: the member takes the last grant sent to it a period's latency late, both directions are
+// cut at once, and the loss time comes before the next epoch. The reclaim must follow the pass that brings H to F,
+// so C at socket 0 is read against H at the member every few cycles from the cut to the reclaim.
+WK_SCENARIO(share_audit_s4_last_grant, "a member whose last grant was the last one sent is reclaimed only after H "
+                                       "falls", 8000000) {
+  ShareTiming t;
+  t.epoch = 8;
+  t.timeout = 6;
+  t.retry = 4;
+  t.loss = 3;
+  with_audit_bench(ctx, t, [&](ShareBench& b) {
+    const int s = 1;
+    Platform& p = b.p();
+    const int latency = static_cast<int>(ctx.opt.get_int("down_latency", 3900));
+    const uint64_t phase = static_cast<uint64_t>(ctx.opt.get_int("phase", 8));
+    b.wait_epochs(1, 1);
+    p.fabric.down(s).latency_min = p.fabric.down(s).latency_max = std::min(latency, Fabric::kLatencyBound);
+
+    // Reset the member so that its pass starts a few cycles before the next epoch's grant reaches it
+    ctx.check(next_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
+    const uint64_t first = p.cycle();
+    const uint64_t epoch_cycles = b.timing.epoch * kSharePeriod;
+    p.step(first + epoch_cycles - phase - 5 * kSharePeriod - 4 - p.cycle());
+    b.reset_socket(s, 4);
+
+    // Cut both directions as soon as the member takes that grant
+    ctx.check(next_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
+    p.fabric.cut(s, true, true);
+    const uint64_t cut = p.cycle();
+    const uint64_t frames = p.fabric.down(s).taken;
+    const uint64_t taken_phase = static_cast<uint64_t>(p.socket(s).dut_cycle()) % kSharePeriod;
+    ctx.info("socket %d took grant %u at phase %llu of its period, %d cycles after it was sent; both directions cut", s,
+             b.coord->ref.entry(s).newest, static_cast<unsigned long long>(taken_phase), latency);
+    ctx.check(taken_phase >= 1 && taken_phase <= 60, "the grant came %llu cycles after the first at phase %llu, so "
+              "the case is not set up", static_cast<unsigned long long>(cut - first),
+              static_cast<unsigned long long>(taken_phase));
+
+    // Read C at socket 0 and H at the member until the design reclaims the socket
+    uint64_t fell = 0, hold_floor = 0, reclaimed = 0;
+    uint32_t worst_c = 0, worst_h = 0;
+    uint64_t below = 0;
+    while (p.cycle() < cut + 14 * kSharePeriod) {
+      const uint32_t state = b.state(s) & 3;
+      const uint32_t c = p.read(0, share_reg::socket_c(s)) & kShareMax;
+      const uint32_t h = p.read(s, share_reg::kHold) & kShareMax;
+      if (!fell && p.socket(s).model.share().state() == ShareRef::kLost) fell = p.cycle();
+      if (fell && !hold_floor && h == 1000) hold_floor = p.cycle();
+      if (c < h && below++ == 0) {
+        worst_c = c;
+        worst_h = h;
+      }
+      if (state == ShareCoordRef::kOut) {
+        reclaimed = p.cycle();
+        break;
+      }
+    }
+    ctx.check(fell && hold_floor && reclaimed, "socket %d: fall at %llu, H at F at %llu, reclaim at %llu", s,
+              static_cast<unsigned long long>(fell), static_cast<unsigned long long>(hold_floor),
+              static_cast<unsigned long long>(reclaimed));
+    ctx.check(p.fabric.down(s).taken == frames, "a grant was sent to socket %d after the one it took", s);
+    ctx.check(below == 0, "SOCK_C %u below the member's H %u in %llu reads before the reclaim", worst_c, worst_h,
+              static_cast<unsigned long long>(below));
+    if (fell && hold_floor && reclaimed) {
+      ctx.info("after the cut: member fell at %.2f periods, H at F at %.2f, reclaim at %.2f (%lld cycles after H)",
+               static_cast<double>(fell - cut) / kSharePeriod, static_cast<double>(hold_floor - cut) / kSharePeriod,
+               static_cast<double>(reclaimed - cut) / kSharePeriod,
+               static_cast<long long>(reclaimed) - static_cast<long long>(hold_floor));
+      ctx.check(reclaimed > hold_floor, "socket %d reclaimed before its H came to F", s);
+    }
+
+    // Heal and return
+    p.fabric.set_latency(b.setup.latency_min, b.setup.latency_max);
+    p.fabric.cut(s, false, false);
+    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 4) * kSharePeriod), "socket %d did not return", s);
+    b.wait_epochs(2, 2);
+    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+  });
+}
