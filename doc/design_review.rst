@@ -648,7 +648,10 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        grant's last beat accepted at the port, and ``H`` counts a pass in
        progress.
      - ``small.share_s4_fall_after_pass.1``, with the platform checker at
-       every edge, and the model's run ``fault-quiet-no-fall``.
+       every edge, ``small.share_audit_s4_last_grant.1``, in which no grant
+       follows the one that the member takes a period late and ``C_1`` is
+       read against the member's ``H`` until the reclaim, and the model's
+       run ``fault-quiet-no-fall``.
    * - S-5
      - The socket count could change at run time. Raising it from 2 to 3
        added ``C_2 = F`` with ``C_0 + C_1`` already at ``P``, and lowering
