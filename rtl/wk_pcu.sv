@@ -248,6 +248,7 @@ module wk_pcu
   // Budget sharing
   logic                                                      share_enable_setting;
   logic                                                      share_enable_reset;
+  logic                                                      share_start;
   share_cfg_t                                                share_cfg;
   share_t                                                    share;
   logic                                                      share_enable;
@@ -593,6 +594,7 @@ module wk_pcu
       .i_socket_count  (i_socket_count),
       .i_enable        (share_enable_setting),
       .i_enable_reset  (share_enable_reset),
+      .i_start         (share_start),
       .i_cfg           (share_cfg),
       .i_period_strobe (period_strobe),
       .i_pass_start    (alloc_start_r),
@@ -787,6 +789,7 @@ module wk_pcu
       .i_share_strap         (i_share_strap),
       .o_share_enable        (share_enable_setting),
       .o_share_enable_reset  (share_enable_reset),
+      .o_share_start         (share_start),
       .o_share_cfg           (share_cfg),
       .i_share               (share),
       .i_share_hold          (share_hold),

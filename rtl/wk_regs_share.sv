@@ -26,6 +26,7 @@ module wk_regs_share
     // Sharing unit
     output logic                                   o_enable,
     output logic                                   o_enable_reset,
+    output logic                                   o_start,
     output share_cfg_t                             o_cfg,
     input  share_t                                 i_share,
     input  share_t                                 i_hold,
@@ -393,6 +394,9 @@ module wk_regs_share
 
   assign o_enable       = enable_r;
   assign o_enable_reset = enable_reset;
+
+  // Mark the edge that sets the enable, which is the coordinator's start edge
+  assign o_start = i_write && (reg_sel_r == SHARE_CTRL) && i_wdata[0] && !enable_r;
   assign o_cfg          = cfg_r;
 
   // ------------------------------------------------------------------

@@ -12,6 +12,7 @@ module wk_share_coord
     input  socket_t                               i_socket_count,
     input  logic                                  i_active,
     input  logic                                  i_active_reset,
+    input  logic                                  i_start,
     input  share_cfg_t                            i_cfg,
     input  logic                                  i_period_strobe,
     input  logic                                  i_port_report_valid,
@@ -74,8 +75,6 @@ module wk_share_coord
   endfunction
 
   // Run control
-  logic                                active_r;
-  logic                                start_cycle;
   logic                                run;
   logic           [   NUM_SOCKETS-1:0] in_count;
   platform_t                           floor_total_reset;
@@ -172,25 +171,13 @@ module wk_share_coord
 
   // Only the register updates look at the reset, which reaches them last. The
   // table logic runs on the enable alone, since every register it feeds is
-  // reset at a reset edge anyway.
-  //
-  // The edge that sets ENABLE is the start edge, but the coordinator sees
-  // ENABLE one cycle after it. So in that first cycle the table and status are
-  // read at their start values, which its edge writes back, and the state that
-  // software cannot read is held at its start value while stopped.
+  // reset at a reset edge anyway. The table and status take their start values
+  // at the edge that sets ENABLE (i_start), and the state that software cannot
+  // read is held at its start value while stopped.
   assign run = i_rst_n && i_active;
-  assign start_cycle = i_active && !active_r;
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_count
     assign in_count[socket] = (SOCKET_W + 1)'(socket) < (SOCKET_W + 1)'(i_socket_count);
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      active_r <= i_active_reset;
-    end else begin
-      active_r <= i_active;
-    end
   end
 
   // Take the socket count times F at reset from the strap, which is static
@@ -214,22 +201,13 @@ module wk_share_coord
     end
   end
 
-  // Read the start values in the first cycle of a run started by software
-  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_start
-    always_comb begin
-      entry[socket] = entry_r[socket];
-      if (start_cycle) begin
-        entry[socket] = '0;
-        if (in_count[socket]) entry[socket].committed = i_cfg.floor_value;
-      end
-    end
-  end
-
-  assign sum = start_cycle ? floor_total_r : sum_r;
-  assign held = start_cycle ? i_cfg.platform : held_r;
-  assign start_quiet = start_cycle || start_quiet_r;
-  assign mismatch_seen = !start_cycle && mismatch_seen_r;
-  assign epochs = start_cycle ? '0 : epochs_r;
+  // Read the table and status from their registers
+  assign entry = entry_r;
+  assign sum = sum_r;
+  assign held = held_r;
+  assign start_quiet = start_quiet_r;
+  assign mismatch_seen = mismatch_seen_r;
+  assign epochs = epochs_r;
 
   // Socket conditions from the registers
   assign start_expired = (start_timer_r >= timer_t'(START_QUIET_CYCLES));
@@ -454,9 +432,14 @@ module wk_share_coord
           entry_r[socket].committed <= FLOOR_RESET;
         end
       end
+    end else if (i_start) begin
+      for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
+        entry_r[socket] <= '0;
+        if (in_count[socket]) begin
+          entry_r[socket].committed <= i_cfg.floor_value;
+        end
+      end
     end else if (run) begin
-      entry_r <= entry;
-
       for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
         if (leave[socket]) begin
           entry_r[socket].state <= SOCKET_QUIET;
@@ -574,6 +557,12 @@ module wk_share_coord
       sum_r <= i_active_reset ? floor_total_reset : '0;
       held_r <= i_active_reset ? floor_total_reset : '0;
       start_quiet_r <= i_active_reset;
+      mismatch_seen_r <= 1'b0;
+      epochs_r <= '0;
+    end else if (i_start) begin
+      sum_r <= floor_total_r;
+      held_r <= i_cfg.platform;
+      start_quiet_r <= 1'b1;
       mismatch_seen_r <= 1'b0;
       epochs_r <= '0;
     end else if (run) begin

@@ -10,6 +10,7 @@ module fv_share_coord
     input logic          i_clk,
     input logic          i_rst_n,
     input logic          i_active,
+    input logic          i_start,
     input share_cfg_t    i_cfg,
     input logic          i_period_strobe,
     input logic          i_port_report_valid,
@@ -52,6 +53,7 @@ module fv_share_coord
       .i_socket_count     (COUNT),
       .i_active           (i_active),
       .i_active_reset     (1'b1),
+      .i_start            (i_start),
       .i_cfg              (i_cfg),
       .i_period_strobe    (i_period_strobe),
       .i_port_report_valid(i_port_report_valid),
@@ -85,6 +87,13 @@ module fv_share_coord
   end
 
   assume property (@(posedge i_clk) !second_r || !i_rst_n);
+
+  // The enable rises only at a start edge, which the register block marks while
+  // the coordinator is stopped
+  assume property (@(posedge i_clk) !i_rst_n || !i_start || !i_active);
+  assume property (@(posedge i_clk) (i_rst_n && i_start) |=> i_active);
+  assume property (@(posedge i_clk) (i_rst_n && !i_active && !i_start) |=> !i_active);
+  assume property (@(posedge i_clk) first_r || reset_r || !i_start || (i_cfg == cfg_r));
 
   // Settings of the register block's reset
   always_comb begin

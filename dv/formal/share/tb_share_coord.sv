@@ -15,6 +15,8 @@ module tb_share_coord;
   logic          clk = 1'b0;
   logic          rst_n;
   logic          active;
+  logic          enable_q = 1'b0;
+  logic          start;
   share_cfg_t    cfg;
   share_cfg_t    cfg_drawn;
   share_cfg_t    cfg_reset;
@@ -89,7 +91,8 @@ module tb_share_coord;
   ) u_fv (
       .i_clk              (clk),
       .i_rst_n            (rst_n),
-      .i_active           (active),
+      .i_active           (enable_q),
+      .i_start            (start),
       .i_cfg              (cfg),
       .i_period_strobe    (period_strobe),
       .i_port_report_valid(port_valid),
@@ -230,6 +233,11 @@ module tb_share_coord;
   endtask
 
   // Step the link, the members and the checks at every edge
+  // Register the enable as the register block does, and mark the edge that sets it
+  always @(posedge clk) enable_q <= active;
+
+  assign start = rst_n && active && !enable_q;
+
   always @(posedge clk) begin
     if (rst_n) begin
       // Members see the grants of this edge
