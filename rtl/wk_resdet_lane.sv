@@ -384,6 +384,7 @@ module wk_resdet_lane
   logic                   after_check_r;
   logic                   after_counted_r;
   logic       [BIN_W-1:0] after_check_bin_r;
+  logic                   after_live_r;
 
   always_ff @(posedge i_clk) begin
     after_step_r      <= step_valid_r && step_changed_r;
@@ -393,22 +394,24 @@ module wk_resdet_lane
     after_check_r     <= check_valid_r && check_changed_r;
     after_counted_r   <= check_taken_r && !frozen_r && !check_swept_r;
     after_check_bin_r <= check_bin_r;
+    after_live_r      <= i_rst_n;
   end
 
+  // Each check skips the cycle after a reset edge, whose step came from before it.
   // A changed bin restarts on a taken result and stops on any other
   a_changed_average :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_step_r |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_live_r && after_step_r |->
       (has_avg_r[after_step_bin_r] == after_accept_r) &&
       (!after_accept_r || (avg_r[after_step_bin_r] == (avg_t'(after_power_r) <<< AVG_FRAC))));
 
   // A changed bin leaves the pass with its flag and count clear, unless a
   // taken result counted once from zero
   a_changed_clears :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_check_r && !after_counted_r |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_live_r && after_check_r && !after_counted_r |->
       !flag_r[after_check_bin_r] && (count_r[after_check_bin_r] == '0));
 
   a_changed_counts_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_check_r |->
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) after_live_r && after_check_r |->
       count_r[after_check_bin_r] <= count_t'(1));
 
   a_changed_restarts :

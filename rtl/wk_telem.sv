@@ -233,9 +233,11 @@ module wk_telem
 
   // The period closes once per strobe
   property p_start_after_strobe;
-    @(posedge i_clk) disable iff (!i_rst_n) period_start_r == $past(
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (period_start_r == $past(
         i_period_strobe
-    );
+    ));
   endproperty
   a_start_after_strobe :
   assert property (p_start_after_strobe);

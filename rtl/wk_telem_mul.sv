@@ -49,11 +49,21 @@ module wk_telem_mul #(
     else $error("wk_telem_mul: A_W must be a multiple of %0d", PARTS);
   end
 
+  // Count four edges from the last reset edge, so that a reset of one edge
+  // does not let the check look back at operands from before it
+  logic [2:0] settled_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      settled_r <= '0;
+    end else if (settled_r != 3'd4) begin
+      settled_r <= settled_r + 1'b1;
+    end
+  end
+
   // Product of the operands four edges earlier
   property p_product;
-    @(posedge i_clk) disable iff (!i_rst_n) $past(
-        i_rst_n, 4
-    ) |-> (product_r == PRODUCT_W'($past(
+    @(posedge i_clk) disable iff (!i_rst_n) (settled_r == 3'd4) |-> (product_r == PRODUCT_W'($past(
         i_a, 4
     )) * PRODUCT_W'($past(
         i_b, 4
