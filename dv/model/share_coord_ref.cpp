@@ -57,7 +57,7 @@ void ShareCoordRef::reset() {
   rx_open_ = false;
   judged_.reset();
   loop_report_due_ = false;
-  owed_ = false;
+  owed_ = owed_kept_ = false;
   tx_beats_.clear();
   tx_socket_ = -1;
   left_seen_ = reclaimed_seen_ = mismatch_seen_ = 0;
@@ -83,7 +83,7 @@ void ShareCoordRef::start(const Edge& in) {
   rx_open_ = false;
   judged_.reset();
   loop_report_due_ = false;
-  owed_ = false;
+  owed_ = owed_kept_ = false;
 }
 
 // Report handling of the rules: answers, C in and out of contact, the floor mismatch
@@ -391,6 +391,8 @@ void ShareCoordRef::check_issue(const Edge& in) {
                          in.time + kEdgeSlack >= e.newest_sent + static_cast<uint64_t>(in.retry) * kPeriod;
   if (retry_due) {
     ++retries;
+    // A retry to socket 0 inside the pass that owes its answer comes before that answer, which then names it
+    owed_kept_ = s == 0 && owed_ && in.time >= owed_from_;
     issue(s, e.newest_value, false, in);
     return;
   }
@@ -405,7 +407,7 @@ void ShareCoordRef::check_issue(const Edge& in) {
     f.ack = in.member_ack;
     f.seq = in.member_seq;
     take_report(0, f, in);
-    owed_ = false;
+    owed_ = owed_kept_ = false;
   }
   if (e.state == kContact && e.held && e.unanswered == 0 && in.platform > sum()) {
     ++held_issues;
@@ -465,7 +467,7 @@ void ShareCoordRef::edge(const PortSample& s, const Edge& in) {
     f.ack = in.member_ack;
     f.seq = in.member_seq;
     take_report(0, f, in);
-    owed_ = false;
+    owed_ = owed_kept_ = false;
   }
 
   // Loss of contact at the loss time
@@ -489,7 +491,8 @@ void ShareCoordRef::edge(const PortSample& s, const Edge& in) {
     sent(0, in.time);
     if (own.state == kQuiet) own.quiet_end = in.time + (static_cast<uint64_t>(in.timeout) + 3) * kPeriod;
     owed_ = true;
-    owed_from_ = (in.time / kPeriod + 1) * kPeriod;
+    if (!owed_kept_) owed_from_ = (in.time / kPeriod + 1) * kPeriod;
+    owed_kept_ = false;
   }
 
   // Reclaims: at the start quiet time's end in socket order, and at each quiet time's end
@@ -535,6 +538,8 @@ void ShareCoordRef::edge(const PortSample& s, const Edge& in) {
   if (!registered_ && in.time >= epoch_edge_ + 1000) register_targets();
   for (int k = 0; k < count_; ++k) {
     Entry& e = table_[static_cast<size_t>(k)];
+    // Socket 0's answer is taken by the end of its window, so a missing retry is judged only after that
+    if (k == 0 && owed_) continue;
     if (e.state == kContact && e.unanswered > 0 && e.newest_known &&
         in.time > e.newest_sent + static_cast<uint64_t>(in.retry) * kPeriod + kOpSlack + 1000) {
       note(in.time, "socket " + std::to_string(k) + ": no retry of seq " + std::to_string(e.newest) +

@@ -141,6 +141,7 @@ class ShareCoordRef {
   // Socket 0's member: epoch report of the edge before, and an owed answer
   bool loop_report_due_ = false;
   bool owed_ = false;
+  bool owed_kept_ = false;
   uint64_t owed_from_ = 0;
 
   // Transmit port
