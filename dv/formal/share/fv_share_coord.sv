@@ -28,6 +28,8 @@ module fv_share_coord
   logic                                 second_r;
   logic                                 reset_r;
   logic                                 active_r;
+  logic                                 start_r;
+  logic                                 stopped_r;
   share_cfg_t                           cfg_r;
   share_cfg_t                           cfg_reset;
   logic                [   TOTAL_W-1:0] floor_total;
@@ -83,6 +85,8 @@ module fv_share_coord
     second_r <= first_r;
     reset_r <= !i_rst_n;
     active_r <= i_rst_n && i_active;
+    start_r <= i_rst_n && i_start;
+    stopped_r <= i_rst_n && !i_active && !i_start;
     cfg_r <= i_cfg;
   end
 
@@ -91,8 +95,8 @@ module fv_share_coord
   // The enable rises only at a start edge, which the register block marks while
   // the coordinator is stopped
   assume property (@(posedge i_clk) !i_rst_n || !i_start || !i_active);
-  assume property (@(posedge i_clk) (i_rst_n && i_start) |=> i_active);
-  assume property (@(posedge i_clk) (i_rst_n && !i_active && !i_start) |=> !i_active);
+  assume property (@(posedge i_clk) first_r || !start_r || i_active);
+  assume property (@(posedge i_clk) first_r || !stopped_r || !i_active);
   assume property (@(posedge i_clk) first_r || reset_r || !i_start || (i_cfg == cfg_r));
 
   // Settings of the register block's reset
