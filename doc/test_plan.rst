@@ -539,6 +539,40 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
      - ``fault-probe-new-number``: an ``OUT`` socket probed over several
        epochs with probes and reports lost; every probe carries the spell's
        number, and the socket returns only on a report that names it
+   * - ``share_retry_loopback``
+     - ``SHARE_RETRY`` at 1 and a held increase to socket 0 issued in the
+       first cycles of its allocation pass, so that the loopback answer comes
+       after the retry time; the retry under a new number, the unanswered
+       count and the shares against the reference, at two and three sockets
+       (``share_retry.txt``)
+   * - ``share_reset_one_edge``
+     - A reset of one edge after the settings were written away from their
+       reset values, and as the first reset from the random initial state;
+       ``SHARE_SUM``, every ``SOCK_C``, ``SHARE_HELD_P`` and ``S`` against the
+       specification from cycle 0 on (``share_reset.txt``)
+   * - ``share_enable_first_pass``
+     - An allocation pass that starts in the first cycle after the edge that
+       sets ``ENABLE`` takes the budget capped by ``S``
+   * - ``share_held_at_register``
+     - A held increase due at the edge at which the coordinator registers an
+       epoch's targets; the held bit is clear after that edge
+   * - ``share_enable_epoch_step``
+     - A period strobe in the first enabled cycle counts for the member and
+       the coordinator, so ``SHARE_EPOCHS`` follows the specification
+   * - ``share_audit_s2_crossing``
+     - Design review S-2 as the review gives it: an answer crosses its
+       retry, and the member restarts while the retry waits in socket 0's
+       transmitter (``share_audit.txt``)
+   * - ``share_audit_first_report``
+     - ``fault-first-report-returns``: the first report after a reclaim
+       names the new probe number and does not return its socket
+   * - ``share_audit_s4_last_grant``
+     - Design review S-4 with no later grant: ``C`` at socket 0 against the
+       member's ``H`` until the reclaim
+   * - ``share_audit_quiet_report``
+     - Each report in a quiet time in ``SOCK_STATE`` and ``SOCK_REPORT_H``
+   * - ``share_random`` (seed 3)
+     - 8% loss and bit errors on every path from the start
 
 Unit testbenches
 ----------------
@@ -1368,7 +1402,7 @@ build.
      - ``share_coord_epochs``
    * - m049
      - The sent, retry and loss timers of socket 0 never run
-     - ``share_lost_answer``
+     - ``share_retry_loopback``
    * - m050
      - An answer, a reclaim or a departure from contact starts a loss run
        in place of ending it
@@ -1378,14 +1412,14 @@ build.
        arms of the select
      - ``share_report_regs``
    * - m052
-     - The coordinator's sum, held ``P``, start quiet time and epoch count
-       are held at their start values in every cycle out of reset but a
-       start edge
+     - The coordinator's sum, held ``P``, start quiet time, mismatch flag and
+       epoch count take their reset values in every cycle out of reset and
+       run only in reset
      - ``share_coord_epochs``
 
 Socket 0's member is served by the loopback and answers a grant at the
-end of its next allocation pass, well inside the retry time of the
-directed tests, so m049 changes what the coordinator does only when socket
-0's answer is later than the retry time. The runs of these rows by
-``dv/mutants/run`` had not finished when this section was written, so no
-result of theirs is given here.
+end of its next allocation pass, so m049 changes what the coordinator does
+only when socket 0's answer is later than the retry time, which
+``share_retry_loopback`` arranges with ``SHARE_RETRY`` at 1. The mutant
+also stops socket 0 from leaving contact at its loss time, which no test
+runs, because the loopback answers within a period and a pass.
