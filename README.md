@@ -161,33 +161,32 @@ describes the options and plant models.
 ## Measured results
 
 Figures from the default build unless a row says otherwise, with the make
-target that measured each. The final RTL of release 1.3 is commit 7c9b771.
-The sharing rows were measured on that RTL by running the named tests
-alone. The rows of test counts, mutants, coverage and the proofs as a whole
-still give release 1.2's run of `.ci/run` (commit a9ac7db), because the
-run of release 1.3 had not finished when this page was written. The rows of
-`make measure` were run for release 1.2 on commit c0503b1 and were not run
-again for release 1.3. The phase rows of lock
-times, lower tones, the range and a tone that stops were measured on
-commit 9ecfe4b, whose trackers carry the lock rule, range and DC blocker of
-release 1.3, by running the named tests alone, the top-level ones at the
-default build unless the row names another. The rows of synthesis, layout,
-equivalence and the gate-level test are from the final RTL of release 1.3
-(commit 7c9b771) with the constraints of commit 4c78f40, unless the row
-names another commit.
+target that measured each. The final RTL of release 1.3 is commit efa2580.
+The rows of `make test`, lint, mutants, coverage and the proofs as a whole
+are from the run of `.ci/run` given below the table, and the sharing rows
+from the logs of its tests. The phase rows were measured on commit
+5059c3f by running the named tests alone, the top-level ones at the default
+build unless the row names another. The RTL commits after 5059c3f change
+only the sharing coordinator, the sharing register region, the top level's
+wiring of the coordinator's start, and three assertions of the telemetry
+and resonance units. The rows of `make measure` were run for release 1.2 on
+commit c0503b1 and were not run again for release 1.3, except
+`small.share_adapt.11`. The rows of synthesis, layout, equivalence and the
+gate-level test are from the final RTL unless the row names another
+commit.
 
 | Figure | Requirement | Measured | Target |
 |---|---|---|---|
 | Sample crossing a threshold to throttle at every core of the domain | at most 5 cycles | 5 edges, counting the sampling edge, on every one of 5,986 crossings; also 5 edges while damping pulses run | `make test` (`droop_bound`, `damp_droop`) |
 | Sample crossing a threshold to LDO bypass at every regulating core of the domain | within the 5-cycle bound, at the edge of the throttle | 5 edges, the same edge as the throttle, on every one of 47,953 regulating-core crossings at droop level 1 and 34,182 at level 2 (32 cores), 4,859 at 4 cores and 101,784 at 64 cores | `make test` (`droop_bound` with `--opt ldo=1`) |
 | Throttle and reactive stretch with the phase trackers locked or tracking | at most 5 cycles, unchanged | throttle at 5 edges on every one of 9,034 crossings; the stretch of every masked domain within 5 edges on every one of 4,589 level-2 crossings (earlier than 5 where a predicted window was already on), at 8, 1 and 16 sites | `make test` (`droop_bound` with `--opt phase=1`) |
-| Stretch in force at the supply minimum after lock: Q 6 resonance pumped at its frequency, damping off, tone-to-noise 20 dB, 6.25, 12.5, 25 and 37.5 MHz, R = 4, N = 256 and 1,024 | at least 95% of periods (architecture) | 100.0% of periods in every domain of all 13 runs (the eight tone and block cases, a clock-generator latency of 3, and one case each at 1 and 16 sites and at 2 and 16 bins); the reactive stretch alone covers 0.0% at 25 and 37.5 MHz, 0.1 to 0.3% at 12.5 MHz and 16.7 to 18.8% at 6.25 MHz | `make test` (`stretch.1` to `.14`) |
-| Window centre against the supply minimum | within max(1 cycle, 1/16 period) in at least 95% of periods (architecture) | 100.0% of periods in the same runs; with a known sinusoid on one tracker, mean centres within 0.4 cycles of the minimum from 12.5 to 37.5 MHz and 0.57 to 0.86 cycles early at 6.25 MHz, and `Iv` positive in every locked cycle | `make test` (`stretch.*`, `tb_phase.1` to `.9`) |
-| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture) | on commit 9ecfe4b: 1,350 to 3,468 cycles at every site of `stretch.1` to `.9`, the slowest at 6.25 MHz and N = 256, and 1,452 to 3,142 at 25 MHz with N = 64 and 4,096 (`stretch.36`, `.37`); 1,362 at the sites1 build, 1,230 to 1,956 at sites16, 1,944 to 2,466 at bins2 and 1,518 to 2,364 at bins16 (`stretch.11` to `.14`) | `make test` (`stretch.*`) |
-| Lock of lower tones, down to the R = 64 band, seed half a bin spacing above the tone | a lock on the tone or none (specification), time reported with no figure | on commit 9ecfe4b: 3.125 MHz at R = 8: 6,378 to 6,660 cycles; 1.5625 MHz at R = 16: 13,098 to 13,380; 781 kHz at R = 32: 22,842 to 23,124; 391 kHz at R = 64: 43,344 to 43,398; 195 kHz at R = 64: 106,566 to 130,440. Every lock gained with `F` inside the lock band (at most 0.5 kHz from the tone at R = 64, against bands of 6.1 and 3.05 kHz) and every minimum covered. In the unit testbench, seeded half a spacing off either side, 9,790 to 753,002 cycles, the slowest at 195 kHz seeded below | `make test` (`stretch.31` to `.35`, `tb_phase.51` to `.56`) |
+| Stretch in force at the supply minimum after lock: Q 6 resonance pumped at its frequency, damping off, tone-to-noise 20 dB, 6.25, 12.5, 25 and 37.5 MHz, R = 4, N = 256 and 1,024 | at least 95% of periods (architecture) | 100.0% of periods in every domain of all 13 runs (the eight tone and block cases, a clock-generator latency of 3, and one case each at 1 and 16 sites and at 2 and 16 bins); the reactive stretch alone covers 0.0 to 0.1% at 25 and 37.5 MHz, 0.0 to 0.3% at 12.5 MHz and 13.1 to 17.6% at 6.25 MHz | `make test` (`stretch.1` to `.14`) |
+| Window centre against the supply minimum | within max(1 cycle, 1/16 period) in at least 95% of periods (architecture) | 100.0% of periods in the same runs; with a known sinusoid on one tracker, mean centres within 0.4 cycles of the minimum from 12.5 to 37.5 MHz and 0.58 to 0.86 cycles early at 6.25 MHz, and `Iv` positive in every locked cycle | `make test` (`stretch.*`, `tb_phase.1` to `.9`) |
+| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture) | 1,350 to 3,468 cycles at every site of `stretch.1` to `.9`, the slowest at 6.25 MHz and N = 256, and 1,452 to 3,142 at 25 MHz with N = 64 and 4,096 (`stretch.36`, `.37`); 1,362 at the sites1 build, 1,230 to 1,956 at sites16, 1,944 to 2,466 at bins2 and 1,518 to 2,364 at bins16 (`stretch.11` to `.14`) | `make test` (`stretch.*`) |
+| Lock of lower tones, down to the R = 64 band, seed half a bin spacing above the tone | a lock on the tone or none (specification), time reported with no figure | 3.125 MHz at R = 8: 6,378 to 6,660 cycles; 1.5625 MHz at R = 16: 13,098 to 13,380; 781 kHz at R = 32: 22,842 to 23,124; 391 kHz at R = 64: 43,344 to 43,398; 195 kHz at R = 64: 106,566 to 130,440. Every lock gained with `F` inside the lock band (at most 0.5 kHz from the tone at R = 64, against bands of 6.1 and 3.05 kHz) and every minimum covered. In the unit testbench, seeded half a spacing off either side, 9,790 to 753,002 cycles, the slowest at 195 kHz seeded below | `make test` (`stretch.31` to `.35`, `tb_phase.51` to `.56`) |
 | Tone half a bin spacing off the seed with `PHASE_RANGE` at its reset value | reached at every N and R (specification) | reached and locked on at N = 64 and 4,096, R = 4 and 64, in the unit testbench (3,598 to 205,823 cycles) and at the top level at R = 4 with N = 64 and 4,096 and at R = 64 with N = 64 (141,438 to 172,920 cycles, `F` within 2.9 kHz of the tone against a band of 6.1 kHz); tones 1.5 and 3.5 spacings off hold `F` at its clamp edge and never lock | `make test` (`tb_phase.61` to `.66`, `stretch.36` to `.38`) |
 | Flagged bin whose tone stops just before the seed | no lock (specification) | every tracker seeds and runs, and none locks or logs a gained entry over 65,536 cycles at 8 sites and 25 MHz, nor at the sites1, sites16 and bins2 builds at 6.25, 37.5 and 12.5 MHz, nor over 58,000 to 398,000 cycles in the unit testbench at 37.5 MHz, at 6.25 MHz on two sites and at 391 kHz with R = 64 | `make test` (`phase_tone_off.*`, `tb_phase.41` to `.43`) |
-| Duty of a locked site's request | W/256 of each period, within one cycle | every run within one cycle of W/256 of the period at widths 16, 64, 128 and 200, at 12.5 and 15 MHz; time high 6.24 to 6.26%, 25.00%, 50.00 to 50.01% and 77.85 to 78.12% against 6.25, 25.00, 50.00 and 78.12% | `make test` (`stretch_duty`) |
+| Duty of a locked site's request | W/256 of each period, within one cycle | every run within one cycle of W/256 of the period at widths 16, 64, 128 and 200, at 12.5 and 15 MHz; time high 6.24 to 6.25%, 25.00%, 50.00 to 50.01% and 77.89 to 78.12% against 6.25, 25.00, 50.00 and 78.12% | `make test` (`stretch_duty`) |
 | Predicted request on a domain without a locked mask site | none | none, checked by `stretch_duty` and by an assertion in wk_phase at every edge of every run | `make test` |
 | Lock through a DVFS voltage step, a settings change of the tracked bin, and a tone between two bins whose flags trade places | lock kept, alignment within its figure (architecture) | lock kept with no lost event through a 384-code step down and up at 6.25 MHz, with the stretch in force at 100% of minima after each step; kept through a new word committed to the tracked bin and through a glide between two bins | `make test` (`phase_dvfs_step`, `phase_bin_reprogram`, `phase_bin_between`) |
 | LDO headroom against a first droop on the 37.5 MHz, Q 6 package PDN, the LDO rails coupled to it | with `LDO_HEADROOM` at the dropout plus the depth the droop reaches before the edge-5 bypass, no LDO fault; one code less, the dropout faults, stalls, is logged and interrupts | depth at the rail before the edge-5 bypass 1.62 codes (8.1 mV) at 32 cores, 1.60 at 4 and 1.66 at 64 (package R scaled by 32 over the cores), the deepest of the droop, 2 cycles after the load step; at headroom 4 (dropout 2 plus 2) every regulating lane holds its setpoint with 0.34 to 0.40 codes to spare, bypasses at edge 5 and never faults; at headroom 3 the lanes at trim 3 (3 of 4, 1 of 1, 7 of 8) drop out from the crossing's sample by up to 0.66 codes, fault at edge 3 and stall 12 edges, each logged, with the interrupt; the per-core rule judged every core at every edge. Measured on commit e901932, whose LDO unit is that of release 1.1 | `make test` (`ldo_rail_hold`, `ldo_rail_dropout`) |
@@ -210,23 +209,23 @@ names another commit.
 | Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 3,000 crossings at two and eight sockets | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
 | Unit and top-level tests | all pass | 405 tests: 403 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,146 s | `make test` |
-| Lint | clean on every build | 7 builds clean in Verilator -Wall and slang | `make lint` |
+| Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 42 rows: 37 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 410 s; the 6 rows of release 1.2 (m040 to m045) are 3 control and 3 datapath | `make mutants` |
-| Size at the slow corner | none given | 539,571 cells (109,201 registers), 72,846.5 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +108.1 ps by the synthesis tool's own timer, into the sharing coordinator's socket table; +584.3 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; wk_phase +133.0 ps by the synthesis timer; the held VID into the sequencers +1,209.4 ps and the droop-bypass register +1,097.5 ps by OpenSTA. The socket straps are untimed, being static (constraints of commit 4c78f40); timed as data inputs, the same RTL read -127.2 ps on 653 endpoints, every one from `i_socket_count` into the coordinator's running sum | `make synth` |
-| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); met after layout at the reduced sizes | `make synth` |
-| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | not run on the final RTL (a known issue); two runs on commit ac84ce5, whose netlists are the same byte for byte: 880,333 cells (174,897 registers), 118,308.7 um2; +33.5 ps by the synthesis tool's own timer, in a magnitude engine (thin, a known issue); wk_phase +58.1 ps, the CORDIC +319.7 ps and the timebase +494.9 ps by the synthesis timer; +603.3 ps by OpenSTA; hold before repair -13.7 ps on 24 paths into the RAM macro pins | `make synth SYNTH_BUILD=sites16` |
-| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | not run on the final RTL (a known issue); on commit ac84ce5: 573,904 cells (117,914 registers), 77,908.3 um2; +53.0 ps by the synthesis tool's own timer, in a phase lane, and wk_regs +58.7 ps on an input path; +663.1 ps by OpenSTA; the held VID into the sequencers +1,094.3 ps | `make synth SYNTH_BUILD=cores64` |
-| Hold slack of the 64-core build, fast corner | no negative slack | on commit ac84ce5: -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 22 paths, all into RAM macro pins: 8 bits of the snapshot memory's read address, 7 of the log's write address and bits 1 to 7 of its write data (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
-| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 519,602 cells (105,899 registers), 70,503.3 um2; -77.0 ps by the synthesis tool's own timer, a miss on 2 endpoints, bits 4 and 5 of the log's read pointer, both from `i_psel` (a known issue); wk_share +153.4 ps with 2,043 registers, wk_regs -77.0 ps and every other unit met; +582.2 ps by OpenSTA; hold before repair -13.8 ps on 22 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 138,531 cells and the 2 RAM macros at 41.9% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 203,122 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +123.7 ps, total 0; ports timed against the integrator's registers, worst input path +138.5 ps; +151.7 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +7.4 ps, total 0 (+16.2 ps at WC); worst output path +48.6 ps; +7.0 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 121,981 cells, 457 s on three threads under a load average of about 20 | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 138,533 cells with the 2 RAM macros, 476 s on three threads under a load average of about 20 | `make equiv` (`equiv-routed`) |
-| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | not run on the final RTL (a known issue); on commit c019886 equivalent, 167,618 cells with the 2 RAM macros, 125 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
-| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes: on the final RTL 13 units and the top, 311,710 cells in 14 netlists, all equivalent in 406 s of proofs on three threads (wk_share 22,136 cells in 45 s, wk_decim 59,287 in 110 s, wk_phase 58,652 in 77 s); wk_goertzel (215,489 cells) was stopped undecided after 301 s and has no proof on the final RTL (a known issue; on commit c019886 it was equivalent, 215,640 cells in 230 s) | `make equiv` (`equiv-default`) |
+| Size at the slow corner | none given | 544,738 cells (109,200 registers), 73,215.0 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +132.1 ps by the synthesis tool's own timer, in a phase lane, with wk_regs at +133.3 ps and wk_share at +149.2 ps; +529.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,182.8 ps and the droop-bypass register +1,108.4 ps by OpenSTA. The socket straps are untimed, being static | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 24 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
+| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | two runs, whose netlists are the same byte for byte: 927,671 cells (182,686 registers), 124,182.8 um2; -16.6 ps by the synthesis tool's own timer, a miss on 4 endpoints of the sharing coordinator's socket table, all from `i_rst_n` (a known issue); the thinnest path outside wk_share a phase lane at +45.7 ps, the CORDIC +326.9 ps, the timestamp +772.5 ps and the log's time capture +275.4 ps; +658.1 ps by OpenSTA; hold before repair -19.5 ps on 25 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sites16` |
+| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 611,518 cells (124,373 registers), 82,493.9 um2; -12.4 ps by the synthesis tool's own timer, a miss on 9 endpoints of the sharing coordinator's socket table, all from its issue mask (a known issue); every other unit met, a phase lane at +135.2 ps; +680.9 ps by OpenSTA | `make synth SYNTH_BUILD=cores64` |
+| Hold slack of the 64-core build, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 21 paths, all into RAM macro pins (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
+| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 534,760 cells (105,898 registers), 71,349.0 um2; +27.0 ps by the synthesis tool's own timer, in the CORDIC, wk_share +65.6 ps; the log's read pointer, which missed by 77.0 ps from `i_psel` before commit 5059c3f, +208.8 ps; +517.3 ps by OpenSTA; hold before repair -13.8 ps on 22 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 136,753 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 201,209 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +236.6 ps, total 0; ports timed against the integrator's registers, worst input path +246.9 ps; +175.3 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +7.0 ps, total 0 (+39.5 ps at WC); worst output path +50.8 ps; +5.0 ps at 4 cores, 2 sites and 8 bins (+32.8 ps at WC) | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 128,994 cells, 1,536 s on three threads under a load average of 11 to 15 | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 136,755 cells with the 2 RAM macros, 165 s on three threads | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 201,211 cells with the 2 RAM macros, 254 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On the final RTL: the top (508 cells), wk_share (22,118), wk_regs (44,340), wk_telem (12,493), wk_resdet (21,356) and wk_cap (6,060, which holds the telemetry multiplier), all equivalent in 97 s of proofs. The other 9 units, whose RTL is the same in commit 5059c3f and the final RTL, were proved on 5059c3f with the rest, 15 netlists of 527,360 cells equivalent in 1,060 s, wk_goertzel (215,489 cells) the longest at 743 s | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs, the link's valid and start-of-frame among them, low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, the link data among them, with the LDO fault pins toggled during reset; reset values of 14 registers, of the phase region and of `SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS` correct, 0xE000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 176 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes after 176 cycles, the routed netlist of 4 cores, 1 site and 2 bins | `make gate-routed` |
 | Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.9% of line points (981 of 982, Verilator counting a block of statements as one point) and 99.3% of branch points (1,057 of 1,064) over the 403 tests that passed, every unit at or above 97.1% of branches; wk_phase alone 68 of 68 lines and 101 of 104 branches, wk_ldo 15 of 15 and 18 of 18; 77 of 77 cover points hit; the generated tables and 11 unreachable points excluded, each with its reason | `make coverage` |
@@ -235,8 +234,8 @@ names another commit.
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
-| Coordinator's table sum within the platform budget and raises only from headroom, proof | proved (issue of this release) | proved by k-induction at depth 4 at two sockets, with reports, answers, sent strobes, period strobes, enables and resets free, the settings held and `P` at least `2F`, assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; 47 to 104 s; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
-| Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states), the progress run passes (931,208 states, rumur's liveness check), and all eight fault runs are caught, four of them the counterexamples of the rules as first written; 11 runs on the model of commit 92745c2 | `make model` |
+| Coordinator's table sum within the platform budget and raises only from headroom, proof | proved | proved by k-induction at depth 4 at two sockets in 32 s, with reports, answers, sent strobes, period strobes, enables, start strobes and resets free, and the settings as the register block gives them: at their reset values after a reset edge, changed only while the coordinator is stopped, with `P` at least `2F`; assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
+| Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states, 163 and 262 s), the progress run passes (931,208 states, rumur's liveness check, 160 s), and all eight fault runs are caught in 3 to 172 s, four of them the counterexamples of the rules as first written. A first run of all eleven on one thread, beside synthesis and tests at a load average of 15 to 30, left the progress run and two fault runs undecided at the 300 s limit; those and the two runs it had not reached were run again on two threads | `make model` |
 | Proofs and their simulation checks, whole | every task decided | every task passed, 234 s on two job slots beside the tests, the droop-bound proof the longest at 156 s | `make formal` |
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
@@ -245,8 +244,7 @@ After that run only this README and the line numbers of mutants m042 and m043,
 which the runner had found by their text, changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
-the final RTL of release 1.3 (commit 7c9b771) with the constraints of commit
-4c78f40. The tool builds for 1,950 ps and its timer checks the constraints'
+the final RTL of release 1.3 (commit efa2580). The tool builds for 1,950 ps and its timer checks the constraints'
 2,500 ps. The flat netlist names registers by unit but not the other cells,
 so the registers are counted by the names of the netlist's flip-flops. The
 synchronizers of the thermal trip pin (2) and of the LDO fault pins (64) and
@@ -254,21 +252,21 @@ the top level (1) hold the other 67.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 44,768 | +160.0 ps, magnitude engines +191.6 ps |
-| wk_decim | 12,774 | +169.9 ps |
-| wk_regs | 10,909 | +299.1 ps |
-| wk_phase | 7,850 | +133.0 ps |
-| wk_alloc | 7,668 | +369.8 ps |
-| wk_resdet | 5,879 | +339.8 ps |
-| wk_damp | 5,728 | +267.5 ps |
-| wk_share | 5,145 | +108.1 ps |
-| wk_sense | 2,840 | +372.0 ps |
-| wk_telem | 2,414 | +301.1 ps |
-| wk_cap | 1,152 | +231.4 ps |
-| wk_ldo | 928 | +478.0 ps |
-| wk_dvfs | 600 | +324.0 ps |
-| wk_droop | 400 | +442.6 ps |
-| wk_timebase | 79 | +673.2 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 44,768 | +161.6 ps, magnitude engines +220.2 ps |
+| wk_decim | 12,774 | +234.8 ps |
+| wk_regs | 10,909 | +133.3 ps |
+| wk_phase | 7,850 | +132.1 ps |
+| wk_alloc | 7,668 | +401.0 ps |
+| wk_resdet | 5,879 | +406.3 ps |
+| wk_damp | 5,728 | +454.8 ps |
+| wk_share | 5,144 | +149.2 ps |
+| wk_sense | 2,840 | +388.3 ps |
+| wk_telem | 2,414 | +308.3 ps |
+| wk_cap | 1,152 | +324.0 ps |
+| wk_ldo | 928 | +552.4 ps |
+| wk_dvfs | 600 | +338.8 ps |
+| wk_droop | 400 | +439.5 ps |
+| wk_timebase | 79 | +764.1 ps |
 
 ## Layout
 
@@ -301,45 +299,44 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 129,689 (27,011) | 191,328 (39,531) |
-| Cells after layout, beside 2 RAM macros | 138,531 | 203,122 |
-| Cell area | 19,625.6 um2 | 28,948.2 um2 |
-| Core area, utilization | 48,576.6 um2, 41.9% | 71,060.1 um2, 41.7% |
+| Cells after synthesis (registers) | 129,071 (27,010) | 190,111 (39,528) |
+| Cells after layout, beside 2 RAM macros | 136,753 | 201,209 |
+| Cell area | 19,507.6 um2 | 28,838.9 um2 |
+| Core area, utilization | 48,481.4 um2, 41.7% | 70,945.0 um2, 41.7% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +123.7 ps (0) | +151.7 ps (0) |
-| Worst hold slack at BC (total) | +7.4 ps (0) | +7.0 ps (0) |
-| Hold slack at WC, setup slack at BC | +16.2 ps, +708.5 ps | +34.0 ps, +727.5 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +138.5 ps, +457.9 ps | +169.7 ps, +521.1 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +94.6 ps, +48.6 ps | +87.2 ps, +50.4 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 376.1 to 400.9 ps, 196.5 to 219.0 ps | 376.3 to 400.6 ps, 203.0 to 219.2 ps |
-| Held VID into the sequencer decision, setup at WC, hold at BC | +1,439.4 ps, +122.6 ps | +1,532.1 ps, +114.9 ps |
-| LDO droop-bypass register, setup at WC, hold at BC | +734.0 ps, +42.0 ps | +533.8 ps, +45.6 ps |
-| I/O pins, on pin slots | 693 on 9,296 | 704 on 11,220 |
-| Hold buffers | 3,140 | 3,583 |
-| Run time on 3 threads, synthesis and layout | 157 s and 1,849 s | 212 s and 2,284 s |
+| Worst setup slack at WC (total) | +236.6 ps (0) | +175.3 ps (0) |
+| Worst hold slack at BC (total) | +7.0 ps (0) | +5.0 ps (0) |
+| Hold slack at WC, setup slack at BC | +39.5 ps, +988.3 ps | +32.8 ps, +996.6 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +246.9 ps, +918.5 ps | +282.0 ps, +937.3 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +83.4 ps, +50.8 ps | +90.3 ps, +52.8 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 324.9 to 347.2 ps, 171.7 to 184.8 ps | 354.0 to 379.4 ps, 191.8 to 210.1 ps |
+| Held VID into the sequencer decision, setup at WC, hold at BC | +1,456.7 ps, +121.1 ps | +1,450.6 ps, +131.8 ps |
+| LDO droop-bypass register, setup at WC, hold at BC | +694.5 ps, +39.5 ps | +619.3 ps, +37.1 ps |
+| I/O pins, on pin slots | 693 on 9,288 | 704 on 11,208 |
+| Hold buffers | 1,951 | 3,032 |
+| Run time on 3 threads, synthesis and layout | 58 s and 611 s | 123 s and 909 s |
 
-Both columns are from the final RTL of release 1.3 (commit 7c9b771), whose
+Both columns are from the final RTL of release 1.3 (commit efa2580), whose
 sharing unit is laid out whole at both sizes, because NUM_SOCKETS stays at
-8. Synthesis and layout ran with the constraints before commit 4c78f40,
-which time the socket straps as data inputs, and the check timed the routed
-netlists with those of commit 4c78f40, which leave the straps untimed. The
-straps were the latest path of the smaller size's synthesis
-(`i_socket_count[0]` into the coordinator's floor total, met by 41 ps at
-2,500 ps). Run times were taken on a shared machine under a load average
-of 15 to 25. The
-worst setup path lies in a magnitude engine at the small size and in a
-Goertzel pipeline at the larger one. The worst hold path at BC lies in a
-magnitude engine at the small size and in a Goertzel pipeline at the larger
-one. Each layout holds every phase tracker of its size, one at the small
-size and two at the larger one. At 4 cores every domain has at most one
-lane, so these layouts time the held VID without a minimum. The LDO paths
-are far from the worst: the held VID reaches the sequencers' decision
-registers with about 1.4 ns to spare at WC, and the droop-bypass register
-of `o_ldo_regulate` with about 0.5 ns. After synthesis, where the minimum
-takes four lanes a domain at 32 cores and eight at 64, the held VID has
-1,209.4 ps and, on commit ac84ce5, 1,094.3 ps to spare. With the ports
-timed against the clock at i_clk instead, the release 1.2 layouts took
-12,308 and 10,918 hold buffers, most of them on the input paths.
+8. Run times were taken on a shared machine under a load average of 11 to
+15. The worst setup path lies in a phase tracker's loop filter at the small
+size and in a magnitude engine at the larger one. The worst hold path at BC
+lies in the CORDIC at the small size and in a resonance detector lane at
+the larger one. At WC the worst output hold path of the larger size runs
+from the snapshot RAM to `o_prdata[23]`, +41.8 ps. On commit 5059c3f the
+same path missed by 3.4 ps and failed that layout's check, because the
+port hold clock followed a later clock tree there (376.9 to 410.8 ps at
+WC), so this margin depends on the tree that layout builds. Each layout
+holds every phase tracker of its size, one at the small size and two at the
+larger one. At 4 cores every domain has at most one lane, so these layouts
+time the held VID without a minimum. The LDO paths are far from the worst:
+the held VID reaches the sequencers' decision registers with about 1.45 ns
+to spare at WC, and the droop-bypass register of `o_ldo_regulate` with
+about 0.6 ns. After synthesis, where the minimum takes four lanes a domain
+at 32 cores and eight at 64, the held VID has 1,182.8 ps to spare at
+32 cores. With the ports timed against the clock at i_clk instead, the
+release 1.2 layouts took 12,308 and 10,918 hold buffers, most of them on
+the input paths.
 
 ## Sign-off checks
 
@@ -381,58 +378,73 @@ in dv/coverage/exclusions.txt. The test plan lists the figures.
 
 ## Known issues
 
-Each line below was reread for release 1.2. None is a known data corruption
+Each line below was reread for release 1.3. None is a known data corruption
 or hang.
 
-- At the 16-site build the synthesis tool's own timer meets the clock with
-  little room (`make synth SYNTH_BUILD=sites16`). Two runs on commit ac84ce5
-  read +33.5 ps, in a magnitude engine, with a phase lane at +58.1 ps. The
-  timestamp counter and the CORDIC, which missed the clock in release 1.2
-  (-15.2 and -89.3 ps), now read +494.9 and +319.7 ps. The log captures its
-  time from a register one cycle behind the timestamp and adds the cycle
-  back at the head, the timestamp counts in 16-bit segments, and the CORDIC
-  applies each direction to the next stage's terms after the sum. The two
-  runs gave the same netlist, so the movement of single paths between runs
-  comes from changes of RTL elsewhere in the design, and a later change can
-  still take the magnitude engine or a phase lane under zero. OpenSTA gives
-  the netlist +603.3 ps. On three threads, under a load average of 14 to 24
-  on 8 cores, the two runs took 18 min 15 s and 36 min 56 s (synthesis
-  9 min 7 s and 11 min 7 s, OpenSTA the rest), and the 64-core run took
-  18 min 48 s (synthesis 9 min 29 s). The 16-site run on the RTL before
-  these changes took 6 min 26 s under a load average of 3 to 5.
-- The 16-site and 64-core syntheses (`make synth SYNTH_BUILD=sites16`,
-  `SYNTH_BUILD=cores64`) were not run on the final RTL of release 1.3
-  (commit 7c9b771), nor with the constraints of commit 4c78f40, for want of
-  time on the shared machine. Their figures are from commit ac84ce5, before
-  the last changes to the sharing coordinator and member and to the phase
-  trackers' block length.
-- The two-socket build misses the clock by the synthesis tool's own timer
-  (`make synth SYNTH_BUILD=sockets2`, commit 7c9b771): -77.0 ps into bits 4
-  and 5 of the log's read pointer, from `i_psel` through the register
-  file's decode, and +0.6 ps into bit 3. The default build meets the same
-  path, with wk_regs at +299.1 ps, and OpenSTA gives the sockets2 netlist
-  +582.2 ps. The path is to be shortened in the RTL. It was run once.
-- wk_goertzel has no equivalence proof on the final RTL of release 1.3
-  (`make equiv`, `equiv-default`). Its proof was stopped undecided after
-  301 s, when the machine was due for other work, and a stopped proof is no
-  pass. The other 13 units and the top are proved on commit 7c9b771. The
-  goertzel unit was last proved on commit c019886, before the CORDIC change
-  of release 1.3. The routed netlist at 4 cores, 2 sites and 8 bins was not
-  proved on the final RTL either (`make equiv-routed
-  ROUTED_SIZE=cores4_sites2_bins8`), while that of 4 cores, 1 site and
-  2 bins was.
-- Before any hold repair, 23 paths of the default build (22 at 64 cores,
-  24 at 16 sites) from flip-flops into the RAM macros' address, write data
-  and write enable pins miss hold at the fast corner by up to 13.7 ps
-  (`make synth`, OpenSTA with an ideal clock). Layout repairs them, and both
-  reduced layouts meet hold at both corners.
+- The 16-site and 64-core builds miss the clock by the synthesis tool's own
+  timer on the final RTL, both in the sharing coordinator's socket table
+  (`make synth SYNTH_BUILD=sites16`, `SYNTH_BUILD=cores64`). At 16 sites
+  two runs, whose netlists are the same byte for byte, read -16.6 ps on
+  4 endpoints, every one from `i_rst_n`, which carries the 750 ps input
+  budget and then fans out through two buffer stages to the table's next
+  state, because the table's reset value depends on the straps. At
+  64 cores the run reads -12.4 ps on 9 endpoints from the coordinator's
+  issue mask through the choice of operation. OpenSTA gives the same
+  netlists +658.1 and +680.9 ps. The default build reads +132.1 ps and the
+  two-socket build +27.0 ps. On commit 5059c3f, before this release's
+  fixes to the coordinator's reset and start, the 16-site build read
+  -1.1 ps into the coordinator's sum and the 64-core build +72.2 ps, so
+  both attempts at 16 sites in this release missed. The paths that missed
+  at 16 sites in release 1.2 now meet the clock with room: the timestamp
+  +772.5 ps, the log's time capture +275.4 ps and the CORDIC +326.9 ps, and
+  the thinnest path outside the sharing unit is a phase lane at +45.7 ps.
+  The fix is to give the socket table a reset value that does not depend
+  on the straps, with the floor applied at the start edge, and to register
+  the coordinator's choice of operation; neither was made in this release.
+- Before any hold repair, 24 paths of the default build (21 at 64 cores,
+  22 at two sockets and 25 at 16 sites) from flip-flops into the RAM
+  macros' address, write data and write enable pins miss hold at the fast
+  corner by up to 13.7 ps, and by up to 19.5 ps at 16 sites (`make synth`,
+  OpenSTA with an ideal clock). Layout repairs them, and both reduced
+  layouts meet hold at both corners.
+- A review of the sharing RTL on the way to release 1.3 found four faults,
+  which are fixed and each has a test (`share_reset.txt`): one reset edge
+  left the coordinator's sum, table and held `P` at values from before the
+  reset, the budget ignored `S` in the first cycle after the enabling edge,
+  a held increase at the edge that registers new targets set the held bit
+  again, and the coordinator started one edge after the enabling edge. The
+  same review found these, which were not changed in this release. The
+  coordinator times a retry from the last grant sent to the socket rather
+  than from the first send after the issue, so under transmit back-pressure
+  a retry comes late by the length of the stall. The reference allows about
+  1,024 cycles there, so no test shows it. When several sockets leave
+  contact at one edge their waiting grants are dropped one per cycle, and
+  the transmitter can start the waiting grant of a socket that has already
+  left. A frame whose last beat arrives in the cycle before sharing is
+  disabled is judged and counted at the first edge with sharing off, while
+  the specification holds the counters while sharing is disabled. None of
+  the three can raise the sum of the grants in force above `P`.
+- The same review named structure that a later release should rework. The
+  coordinator reads a table entry, subtracts, compares twice and writes the
+  table in one cycle, and compares eight sets of 20-bit timers every cycle.
+  `i_link_tx_ready` reaches the framer's enables and the coordinator's
+  timers without a register, and the coordinator's event outputs are not
+  registered. The seven counters of the sharing region are written out arm
+  by arm, the assertion guard is repeated in six files, and the socket count
+  times `F` is formed in two places. The coordinator's sum is the worst path
+  of wk_share in every build synthesized.
+- The random-state case of `share_reset_one_edge` showed that three
+  assertions of release 1.0 (the telemetry multiplier's product, the
+  telemetry period start and the resonance lane's changed-average checks)
+  looked back across a reset of one edge. They now skip those cycles. No
+  other test resets for fewer than four edges, so other assertions may hold
+  the same assumption.
 - `sites1.phase_damp_unlock.2` fails. At the one-site build damping lowers
   the 37.5 MHz tone only from 30.1 to 26.9 codes, so the tracker stays
   locked, as it should, and the case of a ripple falling under the
   amplitude threshold is not reached. The other four builds reach it.
 - The lock figure holds with room at the alignment tones: the slowest lock
-  after a flag in the `stretch` tests took 3,468 cycles at 6.25 MHz on
-  commit 9ecfe4b. A sweep of release 1.2's reference model alone, with
+  after a flag in the `stretch` tests took 3,468 cycles at 6.25 MHz. A sweep of release 1.2's reference model alone, with
   seeds below the tone, where the base of the shifts is one step larger,
   and with the settle count counted in, took up to 13,494 cycles. It was
   not run again on the lock rule of release 1.3. Loop offsets one step
@@ -452,8 +464,8 @@ or hang.
   further out, 0.5 and 2.5 spacings past the edge.
 - The stretch run at R = 64 and N = 4,096 (`stretch.39`), whose blocks are
   262,144 cycles long, is in `make measure`. It has not been run to its end
-  on commit 9ecfe4b: it was stopped after 250,000 cycles, before the sites
-  flagged. The unit testbench checks the same N and R in `make test`
+  in release 1.3: a run on an earlier state of these trackers was stopped
+  after 250,000 cycles, before the sites flagged. The unit testbench checks the same N and R in `make test`
   (`tb_phase.64`).
 - The phase delay of 7 cycles counts from the cycle in which a sensor code
   is presented. A sensor whose code describes the voltage at another point
@@ -575,9 +587,17 @@ or hang.
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
   with the macro's own clock arrival. The alignment hooks into the stock
   flow's timing repair, and `make pnr` stops if the flow lacks it.
-- Hold slack after layout is thin (+7.5 ps and +5.2 ps at BC at the two
-  sizes), with a hold uncertainty of 20 ps against 50 ps for setup. The run
-  on the final RTL of release 1.2 took 1,572 and 3,154 hold buffers, that
+- Hold slack after layout is thin (+7.0 ps and +5.0 ps at BC at the two
+  sizes on the final RTL of release 1.3), with a hold uncertainty of 20 ps
+  against 50 ps for setup. At WC the snapshot RAM's output path to
+  `o_prdata` failed the larger layout's check by 3.4 ps on commit 5059c3f
+  and passes by +41.8 ps on the final RTL, a change that comes from the
+  built clock tree, not from the path, so a later layout can miss it again.
+  The port timing leaves the RAM macros out of the port clock latency,
+  which the tree clocks about 250 ps before the latest flip-flop. The run
+  on the final RTL of release 1.3 took 1,951 and 3,032 hold buffers, the
+  one on commit 5059c3f 3,053 and 4,209, that
+  on the final RTL of release 1.2 1,572 and 3,154, that
   of release 1.1 2,059 and 2,255, a run
   one RTL change earlier 1,595 and 2,910, the run on the final RTL of
   release 1.0 2,024 and 2,831. No repeated run on one RTL was made, so the
