@@ -439,9 +439,11 @@ hand and with a small floating-point model.
        37.5 MHz). The shifts are offsets from a base set by the leading one
        of the seed, and lower tones' lock times are measured and reported.
      - The ``stretch`` tests check lock within 16,384 cycles of the flag at
-       the four alignment tones, seeded half a bin spacing off, and
-       ``make measure`` (``stretch.31`` to ``.35``) reports the lock times
-       of tones down to the ``R = 64`` band.
+       the four alignment tones, seeded half a bin spacing off.
+       ``default.stretch.31`` to ``.35`` (``make test``) report the lock
+       times of tones down to the ``R = 64`` band, and
+       ``default.stretch.39`` (``make measure``) that of 390.6 kHz at
+       ``N = 4,096``.
    * - P-5
      - A site enabled while already flagged, or a stuck-at-zero fault that
        clears with the flags frozen high, starts the tracker while the
@@ -534,9 +536,10 @@ The cases below were found in the review of release 1.2 and fixed in release
        3.125 MHz at ``R = 8`` down to 195 kHz at ``R = 64`` and fail on a
        lock gained with ``F`` outside the lock band or windows that miss the
        minimum. ``tb_phase.65`` and ``.66`` hold ``F`` at a clamp edge with
-       a tone beyond the range and expect no lock, and ``tb_phase.41`` to
-       ``.43`` switch the tone off before the seed and expect none. The
-       lower-tone ``stretch`` runs judge the same at the top level.
+       a tone beyond the range and expect no lock, and ``tb_phase.41``,
+       ``tb_phase.42`` and ``tb_phase_2.43`` switch the tone off before the
+       seed and expect none. ``default.stretch.31`` to ``.35`` and ``.38``
+       judge the same at the top level.
    * - P-11
      - At ``K = 10`` and above the integral step ``(e * 2**18) >> KIS``, with
        ``KIS`` held at 31, rounded every positive step below 2**13 to 0 and
@@ -572,16 +575,17 @@ The cases below were found in the review of release 1.2 and fixed in release
        lead below 4.6 degrees for every tone of the passband.
      - ``tb_phase.51`` to ``.55`` and ``tb_phase_2.56`` expect ``Iv`` at
        the blocker's gain with its shift grown with the base and judge the
-       windows against the minimum, and so do the lower-tone ``stretch``
-       runs at the top level.
+       windows against the minimum, and so do ``default.stretch.31`` to
+       ``.35`` at the top level.
    * - P-14
      - The top level kept a copy of the decimator's ratio register for the
        trackers, equal to it only by an assertion.
      - low
      - ``wk_decim`` shows the ratio in force on ``o_ratio``, which the
        trackers take.
-     - The lower-tone ``stretch`` runs, whose seeds take ``R`` from 8 to 64
-       and whose stretch is compared with the reference model at every edge.
+     - ``default.stretch.31`` to ``.35``, whose seeds take ``R`` from 8 to
+       64 and whose stretch is compared with the reference model at every
+       edge.
 
 Budget sharing between sockets
 ------------------------------
@@ -610,9 +614,19 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        every reset with sharing enabled and ``S = F``, ``F`` resetting to a
        build parameter, and only a register write disables sharing. The
        socket ID and count are straps too.
-     - ``small.share_member_reset.1`` and ``small.share_coord_reset.1``
-       (reset) and ``.2`` (disable), with the platform sum checked at every
-       edge.
+     - ``small.share_member_reset.1`` resets a member at a random point of
+       the period and ``small.share_coord_reset.1`` resets socket 0 in
+       mid-traffic, both with the strap high and the platform sum checked at
+       every edge. ``small.share_coord_reset.2`` and the second half of
+       ``share_member_reset`` disable and enable a socket instead. Neither
+       test reads ``SHARE_CTRL``, nor ``SHARE_S`` before the socket is back
+       in contact, so the state the socket leaves reset in is judged by its
+       reference model and the platform sum. Those registers are read by
+       ``small.share_s2_retry_reset.1`` (``SHARE_CTRL`` = 1 at a member just
+       after its reset), ``small.share_reset_first_cycle.1`` (``SHARE_S`` =
+       ``F`` in the first cycle after a reset) and
+       ``small.share_reset_one_edge.1`` and ``.2`` (``SHARE_CTRL.ENABLE`` = 1
+       and ``S`` = ``F`` at every socket after a reset of one edge).
    * - S-2
      - A retry reused the sequence number. The member applied grant 3
        (300) and its answer was in flight, the member restarted, the
@@ -623,11 +637,17 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
      - Every grant has a new sequence number, retries included. Only a
        report that answers the newest grant lowers ``C_s`` to
        ``max(F, H)``, and any other report keeps the pending value.
-     - The protocol model's run ``fault-retry-same-seq`` (``make model``),
-       ``small.share_s2_retry_reset.1``, and
-       ``small.share_audit_s2_crossing.1``, in which the answer to the
-       grant crosses its retry and the restarted member's first report
-       must leave ``C_1`` at the retry's value.
+     - ``small.share_audit_s2_crossing.1`` drives the case as given. The
+       answer to a grant crosses its retry, the member restarts while the
+       retry waits in socket 0's transmitter, and ``C_1`` and
+       ``SOCK_PENDING`` are read after the stale answer and after the
+       restarted member's first report, each of which must leave ``C_1`` at
+       the retry's value. ``small.share_s2_retry_reset.1`` resets the member
+       with a retry in flight, but the answer to the first grant is lost on
+       the cut, so no stale answer crosses the retry, and ``C_1`` is read
+       only after the socket is back in contact. The protocol model's run
+       ``fault-retry-same-seq`` (``make model``) must find the error when a
+       retry keeps its number.
    * - S-3
      - The start quiet time used the present contact timeout. A member
        holding a grant with a 40-period timeout behind a cut link kept 300
@@ -636,8 +656,12 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
      - high
      - The start quiet time is the largest timeout that a grant can carry
        plus three periods.
-     - ``small.share_s3_start_quiet.1``, and the model's run
-       ``fault-start-no-fall``.
+     - ``small.share_s3_start_quiet.1`` cuts a member that holds a grant
+       with ``T`` = 40, then disables the coordinator, lowers its timeout to
+       4 and enables it again. It checks that the member falls before the
+       start quiet time ends, the platform sum at every edge, and the shares
+       after the heal. The model's run ``fault-start-no-fall`` must find the
+       error when the start quiet time ignores the member's fall.
    * - S-4
      - A quiet time of the timeout plus two periods ignored the allocation
        pass. A member timing out a cycle after the capping unit sampled
@@ -647,20 +671,29 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
      - The quiet time is the timeout plus three periods, counted from the
        grant's last beat accepted at the port, and ``H`` counts a pass in
        progress.
-     - ``small.share_s4_fall_after_pass.1``, with the platform checker at
-       every edge, ``small.share_audit_s4_last_grant.1``, in which no grant
-       follows the one that the member takes a period late and ``C_1`` is
-       read against the member's ``H`` until the reclaim, and the model's
-       run ``fault-quiet-no-fall``.
+     - ``small.share_audit_s4_last_grant.1`` makes the member take its last
+       grant a few cycles after its pass starts, with no grant after it,
+       cuts both directions, and reads ``C_1`` against the member's ``H``
+       until the reclaim, which must come after ``H`` falls to ``F``.
+       ``small.share_s4_fall_after_pass.1`` sets a down latency meant to
+       place the grant, and so the fall, just after a pass start, and
+       judges the reclaim edge with the coordinator reference and the
+       platform sum. It logs the phase it reached but does not check it.
+       The model's run ``fault-quiet-no-fall`` must find the error when the
+       quiet time ignores the member's fall.
    * - S-5
      - The socket count could change at run time. Raising it from 2 to 3
        added ``C_2 = F`` with ``C_0 + C_1`` already at ``P``, and lowering
        it dropped a socket that still held its share.
      - high
      - The socket count is a strap.
-     - ``small.sockets.1`` and ``small.share_counts.1`` (1 socket),
-       ``sockets2.sockets.3`` (2) and ``small.share_exact.1`` (8), and lint
-       and test of the ``sockets2`` build (``NUM_SOCKETS`` = 2).
+     - ``small.sockets.1`` and ``small.share_counts.1`` run one socket,
+       ``sockets2.sockets.3`` two on the ``sockets2`` build (``NUM_SOCKETS``
+       = 2), and ``small.share_exact.1`` eight, the ``NUM_SOCKETS`` of the
+       small build, each with every ``S`` against the reference fill.
+       ``make lint`` and ``make test`` include the ``sockets2`` build. No
+       test writes ``SHARE_STRAPS``, so a software attempt to change the
+       count is not exercised.
    * - S-6
      - Adaptation in three epochs could not be met: the report's wait, the
        coordinator's epoch, the decrease's round trip and an increase held
@@ -669,8 +702,15 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
      - An increase cut short by the headroom is issued again as soon as an
        answer frees budget. The figure holds at the default epoch with the
        fabric's latency at most a period.
-     - ``small.share_adapt.1`` measures the adaptation figure, and
-       ``small.share_held_increase.1`` the issue on an answer.
+     - ``small.share_adapt.1`` steps the demand of each of two sockets at
+       the default epoch, with the fabric's latency up to a period and no
+       loss, and fails a step whose shares are not at the reference fill
+       within three epochs. ``small.share_held_increase.1`` swaps two
+       demands so that a raise is held, and checks that the held increase
+       is issued before the next epoch and that the shares are at the
+       reference two periods later. In ``make measure``,
+       ``small.share_adapt.12`` checks the figure at eight sockets and
+       ``small.share_adapt.11`` reports the time at 10% loss.
    * - S-7
      - Reclaim and start set ``C_s`` to the coordinator's ``F`` while a
        member fell to its own. With floors 100 and 200, a reclaimed member
@@ -681,8 +721,14 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        ``C_s = max(F, F_s)``. A mismatch is logged and interrupts, and a
        higher floor that is never heard is outside the guarantee, which
        the specification says.
-     - ``small.share_floors.1``: the mismatch event and interrupt, and the
-       platform sum within ``P``.
+     - ``small.share_floors.1`` gives the member a floor of 1,200 against
+       the coordinator's 1,000. It checks the floor interrupt, the mismatch
+       bits of ``SHARE_COORD`` and ``SOCK_STATE``, that the interrupt is not
+       raised again for the same ``F``, and that the reclaim sets ``C_1`` to
+       1,200. Socket 0's demand stays well below ``P`` less ``C_1``, so the
+       platform sum has room and would not show a reclaim at the lower
+       floor. The member's fall to the lower of the two floors is judged
+       only by its reference model.
    * - S-8
      - With the coordinator-to-member direction cut, reports kept the
        socket in contact while its grant was retried for ever, so ``C_1``
@@ -692,10 +738,18 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        time or eight in a row are unanswered, whichever direction is cut.
        After the quiet time it is reclaimed, and it returns to contact only
        by answering a probe of ``F``.
-     - ``small.share_contact.1`` to ``.3`` (both directions, toward socket
-       0 and away from it) with the excess lent within the contact-loss
-       figure, and ``small.share_cuts.1`` with the return after the cut
-       heals.
+     - ``small.share_contact.1`` cuts a member in both directions,
+       ``small.share_contact.2`` only the grants to it (the case of the
+       finding) and ``small.share_contact.3`` only its reports. They check
+       the member's fall and ``H`` against the contact timeout where the
+       grants are cut, the excess given to the others within the
+       contact-loss figure, the events and interrupts, and the return to
+       contact within four epochs of the heal. ``small.share_cuts.1`` runs
+       the three cuts in turn with the
+       coordinator reference and the return after each heal. In every run
+       the socket leaves contact at its loss time, because no test sets the
+       retry time short enough for eight unanswered grants to come first,
+       so that rule is not exercised.
 
 The protocol model (``make model``) found four more cases in the rules as
 first written, each with a member's report that the link held while the
@@ -716,8 +770,12 @@ sequence in its subsection "Protocol model".
        ``P`` had been lowered to 2, so the sum of ``C`` was 3.
      - high
      - In ``OUT`` a report, an answer too, leaves ``C_s`` as it is.
-     - ``small.share_cx_out_answer.1`` and the model's run
-       ``fault-out-answer-hold``.
+     - ``small.share_cx_out_answer.1`` holds the member's answer in its
+       transmitter while its socket is reclaimed, lowers ``P``, releases the
+       answer, and checks that ``C_1`` keeps the reclaimed value. It does
+       not check that the report taken after the release is the held
+       answer. The model's run ``fault-out-answer-hold`` must find the
+       error.
    * - S-10
      - After a coordinator restart, a member's report naming a grant from
        before its fall answered a new raise, and ``C_0`` fell to 1 with the
@@ -725,8 +783,15 @@ sequence in its subsection "Protocol model".
      - high
      - A member's fall clears its applied bit, so no later report names a
        grant from before it.
-     - ``small.share_cx_restart_report.1`` and the model's run
-       ``fault-fall-keeps-ack``.
+     - ``small.share_audit_first_report.1`` reads ``SHARE_MEMBER`` after the
+       member's fall and checks that the applied bit is clear.
+       ``small.share_cx_restart_report.1`` holds a report from before the
+       fall across a coordinator restart and checks that it leaves the
+       socket out, but it does not arrange for that report to name the new
+       probe's number, so it reproduces the case only if the numbers happen
+       to match. No top-level test has a raise in flight when such a report
+       arrives. The model's run ``fault-fall-keeps-ack`` must find the
+       error.
    * - S-11
      - A report sent before a member's fall returned its socket to contact
        while the member lagged, and after a raise and a retry a lagging
@@ -737,13 +802,19 @@ sequence in its subsection "Protocol model".
      - The model's run ``fault-first-report-returns``, and
        ``small.share_audit_first_report.1``, in which an answer to grant 1
        held across its member's fall and a coordinator restart is the
-       first report after the reclaim and names the new probe number. The
-       rest of the sequence needs eight probes lost in a row with 4-bit
-       numbers, which no top-level test runs.
+       first report after the reclaim, names the new probe number, and must
+       leave ``SOCK_STATE`` at ``OUT``. The rest of the sequence needs eight
+       probes lost in a row with 4-bit numbers, which no top-level test
+       runs.
    * - S-12
      - Probe numbers advanced while a socket was out of contact, so a
        report of an old probe answered a new one after the numbers wrapped.
      - high
      - Every probe of one spell out of contact carries the same number.
-     - ``small.share_cx_probe_number.1`` and the model's run
-       ``fault-probe-new-number``.
+     - ``small.share_cx_probe_number.1`` keeps a socket out over several
+       epochs with probes and reports lost in turn. It checks that at least
+       four probes are sent, that ``SOCK_STATE`` still shows the spell's
+       first number, that the socket stays out while its reports are cut,
+       and that it returns once both directions heal. The coordinator
+       reference checks the number of every probe. The model's run
+       ``fault-probe-new-number`` must find the error.

@@ -385,10 +385,18 @@ the new one. The small build (4 cores, 1 site, 2 bins) runs eight sockets and
      - The five-edge bound with sharing enabled, at socket 0 of one socket and
        at a member of eight
    * - ``cap_random`` and ``regs_reset_values`` with valid straps
-     - Release 1.2 behaviour with the strap low, at a member socket
+     - Release 1.2 behaviour with the strap low, at a member socket of the
+       ``sockets2`` build and at socket 0 of the small build
 
 Every other test of the list runs with the straps at 0, which the
 specification treats as a strap error with sharing disabled.
+
+``make measure`` runs the longer sharing runs of
+``dv/tests/measure/list.txt``. They are ``share_adapt`` at 10% loss and at
+eight sockets, ``share_contact`` and ``share_exact`` at eight sockets,
+``share_random`` at three and eight sockets and on the ``sockets2`` build,
+and ``share_counts`` and ``share_coord_epochs`` at eight sockets with the
+coordinator reference.
 
 The figures of the architecture were measured by these runs, each on its own
 from ``wk_sim`` of the small build (``make test`` runs the same lines), with
@@ -479,7 +487,9 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
    * - ``share_retry_reset``, ``share_s2_retry_reset``
      - A member reset while a retry is in flight, the second with the
        member's reports taking most of a period up and the retry a slow path
-       down, so that a stale report crosses the retry (S-2)
+       down. The answer to the first grant is lost on the cut in both, so no
+       stale answer crosses the retry. ``share_audit_s2_crossing`` runs that
+       crossing (S-2)
    * - ``share_cuts``
      - Cuts toward socket 0 only, away from it only and both, each until the
        socket is reclaimed, the others holding the reference targets without
@@ -517,7 +527,8 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
    * - ``share_s4_fall_after_pass``
      - A fixed down latency that puts the member's last grant, and so its
        fall, just after a pass start, then a cut: the reclaim follows the
-       pass that applies the fall (S-4)
+       pass that applies the fall (S-4). The phase reached is logged but
+       not checked
    * - ``share_held_increase``
      - Demands swapped between two sockets so that one raise is held: the
        held increase is issued on the answer that frees budget, within the
@@ -534,7 +545,9 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
      - ``fault-fall-keeps-ack`` and ``fault-first-report-returns``: an answer
        held across the member's fall and a coordinator restart whose first
        probes are lost; the held report, the first after the reclaim, does
-       not return the socket to contact
+       not return the socket to contact. The test does not arrange for the
+       held report to name the new probe's number, which
+       ``share_audit_first_report`` does
    * - ``share_cx_probe_number``
      - ``fault-probe-new-number``: an ``OUT`` socket probed over several
        epochs with probes and reports lost; every probe carries the spell's
@@ -559,6 +572,12 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
    * - ``share_enable_epoch_step``
      - A period strobe in the first enabled cycle counts for the member and
        the coordinator, so ``SHARE_EPOCHS`` follows the specification
+   * - ``share_report_regs``
+     - ``SOCK_REPORT_H``, ``SOCK_REPORT_D``, ``SOCK_REPORT_F`` and the report
+       fields of ``SOCK_STATE`` of every socket against the last report that
+       the coordinator reference took, over demand changes and with one
+       socket's floor unequal, at three sockets and at eight
+       (``share_regs.txt``)
    * - ``share_audit_s2_crossing``
      - Design review S-2 as the review gives it: an answer crosses its
        retry, and the member restarts while the retry waits in socket 0's
