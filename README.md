@@ -23,7 +23,9 @@ This is release 1.3, which `BUILD[31:24]` reads as 0x13. It adds budget
 sharing between sockets to the features of release 1.2, which brought
 phase-aligned clock stretching, and fixes the phase trackers' false lock at
 low tones, programs their clamp range in fractions of a bin spacing and
-mends the timing of the 16-site build. With the sharing strap low, sharing
+mends the 16-site timing paths of release 1.2 (the timestamp, the log's time
+capture and the CORDIC). The 16-site build now misses in the sharing
+coordinator instead, as the known issues say. With the sharing strap low, sharing
 is disabled at reset and the block behaves as release 1.2 at every other
 port and register, except that `BUILD` reads release 1.3, bits 13 and 14 of
 `IRQ_ENABLE` can be written, the sharing region at 0xD000 is mapped, the
@@ -167,9 +169,9 @@ are from the run of `.ci/run` given below the table, and the sharing rows
 from the logs of its tests. The phase rows were measured on commit
 5059c3f by running the named tests alone, the top-level ones at the default
 build unless the row names another. The RTL commits after 5059c3f change
-only the sharing coordinator, the sharing register region, the top level's
-wiring of the coordinator's start, and three assertions of the telemetry
-and resonance units. The rows of `make measure` were run for release 1.2 on
+only the sharing coordinator, the sharing register region, the wiring of
+the coordinator's start through the register file, wk_share and the top
+level, and three assertions of the telemetry and resonance units. The rows of `make measure` were run for release 1.2 on
 commit c0503b1 and were not run again for release 1.3, except
 `small.share_adapt.11`. The rows of synthesis, layout, equivalence and the
 gate-level test are from the final RTL unless the row names another
@@ -180,15 +182,15 @@ commit.
 | Sample crossing a threshold to throttle at every core of the domain | at most 5 cycles | 5 edges, counting the sampling edge, on every one of 5,986 crossings; also 5 edges while damping pulses run | `make test` (`droop_bound`, `damp_droop`) |
 | Sample crossing a threshold to LDO bypass at every regulating core of the domain | within the 5-cycle bound, at the edge of the throttle | 5 edges, the same edge as the throttle, on every one of 47,953 regulating-core crossings at droop level 1 and 34,182 at level 2 (32 cores), 4,859 at 4 cores and 101,784 at 64 cores | `make test` (`droop_bound` with `--opt ldo=1`) |
 | Throttle and reactive stretch with the phase trackers locked or tracking | at most 5 cycles, unchanged | throttle at 5 edges on every one of 9,034 crossings; the stretch of every masked domain within 5 edges on every one of 4,589 level-2 crossings (earlier than 5 where a predicted window was already on), at 8, 1 and 16 sites | `make test` (`droop_bound` with `--opt phase=1`) |
-| Stretch in force at the supply minimum after lock: Q 6 resonance pumped at its frequency, damping off, tone-to-noise 20 dB, 6.25, 12.5, 25 and 37.5 MHz, R = 4, N = 256 and 1,024 | at least 95% of periods (architecture) | 100.0% of periods in every domain of all 13 runs (the eight tone and block cases, a clock-generator latency of 3, and one case each at 1 and 16 sites and at 2 and 16 bins); the reactive stretch alone covers 0.0 to 0.1% at 25 and 37.5 MHz, 0.0 to 0.3% at 12.5 MHz and 13.1 to 17.6% at 6.25 MHz | `make test` (`stretch.1` to `.14`) |
-| Window centre against the supply minimum | within max(1 cycle, 1/16 period) in at least 95% of periods (architecture) | 100.0% of periods in the same runs; with a known sinusoid on one tracker, mean centres within 0.4 cycles of the minimum from 12.5 to 37.5 MHz and 0.58 to 0.86 cycles early at 6.25 MHz, and `Iv` positive in every locked cycle | `make test` (`stretch.*`, `tb_phase.1` to `.9`) |
-| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture) | 1,350 to 3,468 cycles at every site of `stretch.1` to `.9`, the slowest at 6.25 MHz and N = 256, and 1,452 to 3,142 at 25 MHz with N = 64 and 4,096 (`stretch.36`, `.37`); 1,362 at the sites1 build, 1,230 to 1,956 at sites16, 1,944 to 2,466 at bins2 and 1,518 to 2,364 at bins16 (`stretch.11` to `.14`) | `make test` (`stretch.*`) |
-| Lock of lower tones, down to the R = 64 band, seed half a bin spacing above the tone | a lock on the tone or none (specification), time reported with no figure | 3.125 MHz at R = 8: 6,378 to 6,660 cycles; 1.5625 MHz at R = 16: 13,098 to 13,380; 781 kHz at R = 32: 22,842 to 23,124; 391 kHz at R = 64: 43,344 to 43,398; 195 kHz at R = 64: 106,566 to 130,440. Every lock gained with `F` inside the lock band (at most 0.5 kHz from the tone at R = 64, against bands of 6.1 and 3.05 kHz) and every minimum covered. In the unit testbench, seeded half a spacing off either side, 9,790 to 753,002 cycles, the slowest at 195 kHz seeded below | `make test` (`stretch.31` to `.35`, `tb_phase.51` to `.56`) |
-| Tone half a bin spacing off the seed with `PHASE_RANGE` at its reset value | reached at every N and R (specification) | reached and locked on at N = 64 and 4,096, R = 4 and 64, in the unit testbench (3,598 to 205,823 cycles) and at the top level at R = 4 with N = 64 and 4,096 and at R = 64 with N = 64 (141,438 to 172,920 cycles, `F` within 2.9 kHz of the tone against a band of 6.1 kHz); tones 1.5 and 3.5 spacings off hold `F` at its clamp edge and never lock | `make test` (`tb_phase.61` to `.66`, `stretch.36` to `.38`) |
-| Flagged bin whose tone stops just before the seed | no lock (specification) | every tracker seeds and runs, and none locks or logs a gained entry over 65,536 cycles at 8 sites and 25 MHz, nor at the sites1, sites16 and bins2 builds at 6.25, 37.5 and 12.5 MHz, nor over 58,000 to 398,000 cycles in the unit testbench at 37.5 MHz, at 6.25 MHz on two sites and at 391 kHz with R = 64 | `make test` (`phase_tone_off.*`, `tb_phase.41` to `.43`) |
+| Stretch in force at the supply minimum after lock: Q 6 resonance pumped at its frequency, damping off, tone-to-noise 20 dB, 6.25, 12.5, 25 and 37.5 MHz, R = 4, N = 256 and 1,024 | at least 95% of periods (architecture, Phase-aligned clock stretching) | 100.0% of periods in every domain of all 13 runs (the eight tone and block cases, a clock-generator latency of 3, and one case each at 1 and 16 sites and at 2 and 16 bins); the reactive stretch alone covers 0.0 to 0.1% at 25 and 37.5 MHz, 0.0 to 0.3% at 12.5 MHz and 13.1 to 17.6% at 6.25 MHz | `make test` (`stretch.1` to `.14`) |
+| Window centre against the supply minimum | within max(1 cycle, 1/16 period) in at least 95% of periods (architecture, Phase-aligned clock stretching) | 100.0% of periods in the same runs; with a known sinusoid on one tracker, mean centres within 0.4 cycles of the minimum from 12.5 to 37.5 MHz and 0.58 to 0.86 cycles early at 6.25 MHz, and `Iv` positive in every locked cycle | `make test` (`stretch.*`, `tb_phase.1` to `.9`) |
+| Lock after the site's flag, seed half a bin spacing off the tone | within 16,384 cycles at the alignment tones (architecture, Phase-aligned clock stretching) | 1,350 to 3,468 cycles at every site of `stretch.1` to `.9`, the slowest at 6.25 MHz and N = 256, and 1,452 to 3,142 at 25 MHz with N = 64 and 4,096 (`stretch.36`, `.37`); 1,362 at the sites1 build, 1,230 to 1,956 at sites16, 1,944 to 2,466 at bins2 and 1,518 to 2,364 at bins16 (`stretch.11` to `.14`) | `make test` (`stretch.*`) |
+| Lock of lower tones, down to the R = 64 band, seed half a bin spacing above the tone | a lock on the tone or none (specification, Phase-aligned clock stretching), time reported with no figure | 3.125 MHz at R = 8: 6,378 to 6,660 cycles; 1.5625 MHz at R = 16: 13,098 to 13,380; 781 kHz at R = 32: 22,842 to 23,124; 391 kHz at R = 64: 43,344 to 43,398; 195 kHz at R = 64: 106,566 to 130,440. Every lock gained with `F` inside the lock band (at most 0.5 kHz from the tone at R = 64, against bands of 6.1 and 3.05 kHz) and every minimum covered. In the unit testbench, seeded half a spacing off either side, 9,790 to 753,002 cycles, the slowest at 195 kHz seeded below | `make test` (`stretch.31` to `.35`, `tb_phase.51` to `.56`) |
+| Tone half a bin spacing off the seed with `PHASE_RANGE` at its reset value | reached at every N and R (specification, Phase-aligned clock stretching) | reached and locked on at N = 64 and 4,096, R = 4 and 64, in the unit testbench (3,598 to 205,823 cycles) and at the top level at R = 4 with N = 64 and 4,096 and at R = 64 with N = 64 (141,438 to 172,920 cycles, `F` within 2.9 kHz of the tone against a band of 6.1 kHz); tones 1.5 and 3.5 spacings off hold `F` at its clamp edge and never lock | `make test` (`tb_phase.61` to `.66`, `stretch.36` to `.38`) |
+| Flagged bin whose tone stops just before the seed | no lock (specification, Phase-aligned clock stretching) | every tracker seeds and runs, and none locks or logs a gained entry over 65,536 cycles at 8 sites and 25 MHz, nor at the sites1, sites16 and bins2 builds at 6.25, 37.5 and 12.5 MHz, nor over 58,000 to 398,000 cycles in the unit testbench at 37.5 MHz, at 6.25 MHz on two sites and at 391 kHz with R = 64 | `make test` (`phase_tone_off.*`, `tb_phase.41` to `.43`) |
 | Duty of a locked site's request | W/256 of each period, within one cycle | every run within one cycle of W/256 of the period at widths 16, 64, 128 and 200, at 12.5 and 15 MHz; time high 6.24 to 6.25%, 25.00%, 50.00 to 50.01% and 77.89 to 78.12% against 6.25, 25.00, 50.00 and 78.12% | `make test` (`stretch_duty`) |
 | Predicted request on a domain without a locked mask site | none | none, checked by `stretch_duty` and by an assertion in wk_phase at every edge of every run | `make test` |
-| Lock through a DVFS voltage step, a settings change of the tracked bin, and a tone between two bins whose flags trade places | lock kept, alignment within its figure (architecture) | lock kept with no lost event through a 384-code step down and up at 6.25 MHz, with the stretch in force at 100% of minima after each step; kept through a new word committed to the tracked bin and through a glide between two bins | `make test` (`phase_dvfs_step`, `phase_bin_reprogram`, `phase_bin_between`) |
+| Lock through a DVFS voltage step, a settings change of the tracked bin, and a tone between two bins whose flags trade places | lock kept, alignment within its figure (architecture, Phase-aligned clock stretching) | lock kept with no lost event through a 384-code step down and up at 6.25 MHz, with the stretch in force at 100% of minima after each step; kept through a new word committed to the tracked bin and through a glide between two bins | `make test` (`phase_dvfs_step`, `phase_bin_reprogram`, `phase_bin_between`) |
 | LDO headroom against a first droop on the 37.5 MHz, Q 6 package PDN, the LDO rails coupled to it | with `LDO_HEADROOM` at the dropout plus the depth the droop reaches before the edge-5 bypass, no LDO fault; one code less, the dropout faults, stalls, is logged and interrupts | depth at the rail before the edge-5 bypass 1.62 codes (8.1 mV) at 32 cores, 1.60 at 4 and 1.66 at 64 (package R scaled by 32 over the cores), the deepest of the droop, 2 cycles after the load step; at headroom 4 (dropout 2 plus 2) every regulating lane holds its setpoint with 0.34 to 0.40 codes to spare, bypasses at edge 5 and never faults; at headroom 3 the lanes at trim 3 (3 of 4, 1 of 1, 7 of 8) drop out from the crossing's sample by up to 0.66 codes, fault at edge 3 and stall 12 edges, each logged, with the interrupt; the per-core rule judged every core at every edge. Measured on commit e901932, whose LDO unit is that of release 1.1 | `make test` (`ldo_rail_hold`, `ldo_rail_dropout`) |
 | Bin power against a NumPy transform of the same codes, tones 20 dB above the floor | within 0.25 dB at every block length and ratio | worst 0.204 dB (N = 64), 0.157 (128), 0.088 (256), 0.088 (512), 0.086 (1,024), 0.080 (2,048), 0.079 (4,096); per ratio 0.095 to 0.204 dB, worst at R = 4 | `make test` (`tb_spectrum.1` to `.8`) |
 | The same, every block length at every even ratio | as above | worst 0.204 dB over 71,553 bin results | `make measure` (`tb_spectrum.21` to `.24`) |
@@ -200,13 +202,13 @@ commit.
 | The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
-| Sum of every socket's grants against the platform budget `P` | never above `P`, or the earlier `P` after a lowering until the decreases are answered or reclaimed, with up to 10% of frames lost, bit errors, cuts, resets, disables and changes of `P` (architecture) | held at every edge of every sharing test; highest sum 23,980 of `P` = 24,000 | `make test` (`share_random.1`, `.2` and every `share*` test) |
-| Shares against the weighted max-min reference, links up and demands held | equal from the second epoch after a change (architecture) | 8 of 8 shares equal in the second and third epochs after the start at eight sockets, 4 of 4 after each of two demand changes | `make test` (`small.share_exact.1`, `.2`) |
-| Adaptation after a demand step at one socket, default epoch, no loss, latency up to a period | every share at its new value within three epochs (architecture) | within 1.82 epochs | `make test` (`small.share_adapt.1`) |
+| Sum of every socket's grants against the platform budget `P` | never above `P`, or the earlier `P` after a lowering until the decreases are answered or reclaimed, with up to 10% of frames lost, bit errors, cuts, resets, disables and changes of `P` (architecture, Budget sharing between sockets) | held at every edge of each of the 47 sharing tests that run the platform check, with no violation; the sum reached `P` exactly in several, and 23,980 of `P` = 24,000 at eight sockets | `make test` (`share_random.1` to `.3` and every `share*` test) |
+| Shares against the weighted max-min reference, links up and demands held | equal from the second epoch after a change (architecture, Budget sharing between sockets) | 8 of 8 shares equal in the second and third epochs after the start at eight sockets, 4 of 4 after each of two demand changes | `make test` (`small.share_exact.1`, `.2`) |
+| Adaptation after a demand step at one socket, default epoch, no loss, latency up to a period | every share at its new value within three epochs (architecture, Budget sharing between sockets) | within 1.82 epochs | `make test` (`small.share_adapt.1`) |
 | The same at 10% loss | reported, no figure | within 1.85 epochs over four steps at two sockets | `make measure` (`small.share_adapt.11`) |
-| Member with no grant | `S` at its floor at its contact timeout, `H` at its floor after the next pass (architecture) | `S` at `F` 16 periods after the last grant (the timeout), `H` at `F` 1.0 period later | `make test` (`small.share_contact.1`, `.2`) |
-| A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut | `make test` (`small.share_contact.1` to `.3`) |
-| Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 3,000 crossings at two and eight sockets | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`) |
+| Member with no grant | `S` at its floor at its contact timeout, `H` at its floor after the next pass (architecture, Budget sharing between sockets) | `S` at `F` 16 periods after the last grant (the timeout), `H` at `F` 1.0 period later | `make test` (`small.share_contact.1`, `.2`) |
+| A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut | `make test` (`small.share_contact.1` to `.3`) |
+| Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at two sockets and 3,000 at eight | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
 | Unit and top-level tests | all pass | 405 tests: 403 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,146 s | `make test` |
 | Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
@@ -274,7 +276,7 @@ the top level (1) hold the other 67.
 tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
 takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
 placement, clock tree, routing and the merged GDS, with the two RAM macros.
-The default build is 539,571 cells after synthesis, far past one layout run,
+The default build is 544,738 cells after synthesis, far past one layout run,
 while the reduced build keeps every unit and the top level with fewer cores,
 sites and bins. Every size uses the same settings (syn/config.mk) and
 constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
@@ -394,7 +396,9 @@ or hang.
   two-socket build +27.0 ps. On commit 5059c3f, before this release's
   fixes to the coordinator's reset and start, the 16-site build read
   -1.1 ps into the coordinator's sum and the 64-core build +72.2 ps, so
-  both attempts at 16 sites in this release missed. The paths that missed
+  both attempts at 16 sites in this release missed. The best figure of the
+  two attempts is -1.1 ps, on commit 5059c3f, and the final RTL reads
+  -16.6 ps in both of its runs. The paths that missed
   at 16 sites in release 1.2 now meet the clock with room: the timestamp
   +772.5 ps, the log's time capture +275.4 ps and the CORDIC +326.9 ps, and
   the thinnest path outside the sharing unit is a phase lane at +45.7 ps.
@@ -404,9 +408,13 @@ or hang.
 - Before any hold repair, 24 paths of the default build (21 at 64 cores,
   22 at two sockets and 25 at 16 sites) from flip-flops into the RAM
   macros' address, write data and write enable pins miss hold at the fast
-  corner by up to 13.7 ps, and by up to 19.5 ps at 16 sites (`make synth`,
-  OpenSTA with an ideal clock). Layout repairs them, and both reduced
-  layouts meet hold at both corners.
+  corner by up to 13.7 ps (13.8 ps at two sockets), and by up to 19.5 ps at
+  16 sites (`make synth`, OpenSTA with an ideal clock, which lists them in
+  `sta_FF.log`). The macros' libraries ask 50 ps of hold on those pins, and
+  with an ideal clock and the 20 ps hold margin these paths of about 56 ps
+  fall short. `make synth` builds no clock tree and repairs no hold. No path
+  between flip-flops misses. Layout repairs them, and both reduced layouts
+  meet hold at both corners, but the default build is not laid out.
 - A review of the sharing RTL on the way to release 1.3 found four faults,
   which are fixed and each has a test (`share_reset.txt`): one reset edge
   left the coordinator's sum, table and held `P` at values from before the
@@ -431,8 +439,10 @@ or hang.
   timers without a register, and the coordinator's event outputs are not
   registered. The seven counters of the sharing region are written out arm
   by arm, the assertion guard is repeated in six files, and the socket count
-  times `F` is formed in two places. The coordinator's sum is the worst path
-  of wk_share in every build synthesized.
+  times `F` is formed in two places. On commit 5059c3f the coordinator's sum
+  was the worst path of wk_share in every build synthesized. On the final
+  RTL the 16-site and 64-core builds miss in the socket table instead (see
+  above).
 - The random-state case of `share_reset_one_edge` showed that three
   assertions of release 1.0 (the telemetry multiplier's product, the
   telemetry period start and the resonance lane's changed-average checks)
@@ -521,7 +531,6 @@ or hang.
   and `ldo_rail_dropout` is scaled by 32 over the core count, so that every
   build sees a droop of about 1.6 codes, and only one droop shape is tested.
   No directed test has a dropout that starts after the crossing.
-
 - With the window off at N = 64 and 128, bins near a tone off the bin grid at
   0.40 of the output rate read up to 0.40 dB from the reference
   (`tb_spectrum.13`, which fails). The reference transforms N x R input
@@ -560,20 +569,7 @@ or hang.
   change, which touched neither unit. On release 1.2 the default build reads
   +120.4 ps, with the timebase at +178.6 ps, and OpenSTA without wires gives
   +594.6 ps.
-- Before hold repair the synthesized default build misses hold at the fast
-  corner by up to 13.7 ps (`make synth`), on 23 paths from flip-flops into
-  the address, write data and enable pins of the RAM macros. The macros'
-  libraries ask 50 ps of hold on those pins, and with an ideal clock and the
-  20 ps hold margin these paths of about 56 ps fall short. `make synth` builds
-  no clock tree and repairs no hold. After layout, where the flow repairs
-  hold, the reduced sizes meet hold at BC with +7.4 and +4.9 ps, but the
-  default build is not laid out. Between flip-flops the synthesized netlist
-  meets hold by +3.0 ps, in a run of the same netlist before the timing read
-  the macros' libraries. The 16-site and 64-core builds miss hold the same
-  way before repair, by up to 13.7 ps on 24 and 22 paths into the macros'
-  pins (`make synth SYNTH_BUILD=sites16` and `SYNTH_BUILD=cores64`, which
-  list them in `sta_FF.log`), and no path between flip-flops misses.
-- The layout runs at reduced sizes only. The default build (502,832 cells) is
+- The layout runs at reduced sizes only. The default build (544,738 cells) is
   synthesized and timed by `make synth` but not laid out, and so is the
   64-core build (`make synth SYNTH_BUILD=cores64`). The LDO paths are
   therefore timed after layout at 4 cores only, where every domain has at
@@ -681,7 +677,7 @@ or hang.
   equivalent at the ports, is now caught by an assertion inside the extra
   site instance that it adds. The top-level mutants run on the one-site build
   to save time. The LDO and phase register changes moved the line of m017,
-  so its row now names line 375, where the runner finds the same statement
+  so its row now names line 403, where the runner finds the same statement
   as before, and m039 now names line 71.
   Of the six rows drawn on the LDO lines, m034 is proved equivalent, and
   m035, m037 and m039 are caught first by assertions in the design. The
@@ -691,7 +687,10 @@ or hang.
   the changed lines of wk_droop and one on the phase register block. m040
   is proved equivalent, because the lock test cannot pass at `Iv` = 0. The
   proof script now reads the other RTL files for the modules that the
-  proved one instantiates.
+  proved one instantiates. Budget sharing in release 1.3 added m046 to
+  m052, on the lines of wk_share and its register region. m048 changed an
+  enumeration constant of the coordinator to a duplicate, which did not
+  build, so it left the table and m052 was drawn in its place.
 - The Goertzel bank holds its snapshots and its pending, active and snapshot
   coefficient copies in flops, about half of the design's registers. The event
   log's holding registers cost about 64 flops per source.
@@ -730,12 +729,14 @@ or hang.
   through reset, with the LDO fault pins toggling, and covers reset, fourteen register
   reads, the LDO setpoints and the first-droop path. DVFS commands, LDO
   regulation, faults and events, the spectrum path, allocation, capping,
-  damping pulses and the event log run at gate level in no test.
+  damping pulses, the event log, budget sharing and the link run at gate
+  level in no test. The gate-level test holds the sharing strap low and
+  the link idle.
 - The harness's grant check and the per-pass allocation comparison take the
   budget from the capping model, so an error shared by that model and the
   design would pass them.
 - The planted faults that show each proof and its simulation check can fail
-  were run by hand on copies, not by a make target.
+  were applied to copies and run outside any make target.
 - Three earlier scenarios changed with the register map of release 1.1,
   because they read facts of release 1.0 that the specification now changes.
   `regs_reset_values` takes the release in `BUILD` from the register header
@@ -753,6 +754,10 @@ or hang.
   files of `droop_bound`, `droop_random` and `resonance` gained options
   (`phase`, `ldo_rail` and `ldo`) that are off in their earlier runs. The
   other earlier tests keep their checks as they were.
+- With release 1.3, `regs_errors` probes 0xD05C and 0xD11C and
+  `reset_apb_release` probes 0xE000 in place of 0xD000 and 0xD100, which
+  the sharing region now maps, and the gate-level test reads release 1.3,
+  three sharing registers and 0xE000.
 - The per-core voltage rule exempts a core from the edge its fault pin rises
   until its bypass has lasted `LDO_SWITCH` cycles, so the harness allows the
   two edges of regulator sag before the stall takes effect. The rule also
