@@ -2109,8 +2109,8 @@ Lock events
 
 A tracker gains lock at an edge at which ``lk`` goes from 0 to 1, and loses
 lock at an edge at which ``lk`` goes from 1 to 0, whatever the cause (lost
-lock, a sensor fault or a disable). ``IRQ_STATUS.PHASE_LOST`` is set at every
-edge at which a tracker loses lock.
+lock, a sensor fault or a disable). Every loss of lock sets
+``IRQ_STATUS.PHASE_LOST``, at the edge given in `Event sources`_.
 
 Each site has a pending gained bit and a pending lost bit, each with the bin
 ``j`` the tracker ran on at the event's edge. At every edge, when the holding
@@ -2387,8 +2387,9 @@ the cycle in which its frame starts (see `Transmitting`_), with ``ACK`` and
 
 When the contact timer, running in ``CONTACT``, reaches 0 at edge ``x``,
 ``S`` becomes the lower of the member's ``F`` and the ``F`` of the last
-applied grant at edge ``x``, the state becomes ``LOST``, a ``MEMBER_LOST``
-event is raised and ``IRQ_STATUS.SHARE_CONTACT`` is set. The applied bit
+applied grant at edge ``x``, the state becomes ``LOST`` and a ``MEMBER_LOST``
+event is raised, which sets ``IRQ_STATUS.SHARE_CONTACT`` at the edge given in
+`Event sources`_. The applied bit
 clears at the same edge, so no report sent after the fall names a grant from
 before it (``ACK`` is 0), and the next grant is applied whatever its
 ``SEQ``. Reports go on every epoch. Only a grant raises ``S``.
@@ -2423,9 +2424,9 @@ the unanswered count to 0. Any other report sets
 it is, whether it answers or not, because a member that has been out of
 contact for the quiet time holds at most its floor and a higher ``H`` was
 sent before its fall. Every report replaces the last report. A report whose ``F`` differs
-from the coordinator's raises a ``FLOOR_MISMATCH`` event for ``s`` and sets
-``IRQ_STATUS.SHARE_FLOOR``, once until a report of ``s`` carries an equal
-``F``.
+from the coordinator's raises a ``FLOOR_MISMATCH`` event for ``s``, once until
+a report of ``s`` carries an equal ``F``. The event sets
+``IRQ_STATUS.SHARE_FLOOR`` at the edge given in `Event sources`_.
 
 *Epoch.* At every ``SHARE_EPOCH``-th period strobe edge after the start
 edge, the coordinator takes a copy of its table and computes a target for
@@ -2489,8 +2490,9 @@ cycles after the edge at which it was sent, or its unanswered count reaches
 8, whichever direction of the link is cut. The grant that brings the count
 to 8 is counted but never sent. A report taken at the same edge is handled
 first. The socket is then ``QUIET``: a grant waiting in its slot is
-dropped, a ``SOCKET_LEFT`` event is raised, ``IRQ_STATUS.SHARE_CONTACT`` is
-set, and nothing more is sent to it until ``(T + 3) * 4,000`` cycles after
+dropped, a ``SOCKET_LEFT`` event is raised, which sets
+``IRQ_STATUS.SHARE_CONTACT`` at the edge given in `Event sources`_, and
+nothing more is sent to it until ``(T + 3) * 4,000`` cycles after
 the edge at which the last grant to it was sent, with ``T`` that grant's,
 which is ``SHARE_TIMEOUT`` because that register holds still while sharing
 is enabled.
@@ -2528,10 +2530,11 @@ taken back. ``SHARE_LOSS`` must be longer than the round trip too.
 *Changes of P.* ``P`` can be written at any time, and is used from the next
 epoch and for every raise from the next edge. After a lowering, the sum of
 ``C`` comes within the new ``P`` once every decrease has been answered or
-reclaimed. Until then the table is held to the earlier ``P``:
-``SHARE_HELD_P`` takes ``P`` at every edge that ends a cycle in which the
-sum of ``C`` is at most ``P``, both as they are in that cycle, and otherwise
-keeps its value.
+reclaimed. Until then the table is held to the earlier ``P``. At every edge
+at which the coordinator acts, ``SHARE_HELD_P`` takes ``P`` when the sum of
+``C`` is at most ``P``, both as they are after that edge, and otherwise keeps
+its value. It therefore reads ``P`` in every cycle in which ``SHARE_SUM``
+reads at most ``P``.
 
 Guarantee
 ~~~~~~~~~
@@ -2891,10 +2894,28 @@ timestamp of the cycle that this edge ends.
      - [2:0] kind (see `Events and interrupts`_)
      - the edge that loads the event from the pending bits
 
-There are ``NUM_SOURCES = 3S + 23`` sources. Interrupt status bits of the
-same events are set at the same edges, except ``DVFS_FAULT``, which is set one
-edge before its log event enters, and ``LDO_FAULT``, which is set at the fault
-edge.
+There are ``NUM_SOURCES = 3S + 23`` sources. The interrupt status bit of an
+event (see `Interrupts`_) is set at the edge at which the event enters its
+holding register, except for the bits below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Set at
+   * - ``DVFS_FAULT``
+     - one edge before its ``DVFS_FAULT`` event enters
+   * - ``LDO_FAULT``
+     - the fault edge of the core (see `LDO faults`_)
+   * - ``PHASE_LOST``
+     - the edge at which the tracker loses lock (see `Lock events`_)
+   * - ``SHARE_CONTACT``
+     - one edge after the edge at which the member's contact timer reaches 0
+       (``MEMBER_LOST``) or a socket of the coordinator leaves ``CONTACT``
+       (``SOCKET_LEFT``)
+   * - ``SHARE_FLOOR``
+     - one edge after the edge at which the coordinator takes a report that
+       raises ``FLOOR_MISMATCH``
 
 Entry format
 ~~~~~~~~~~~~
@@ -3002,7 +3023,7 @@ registers, the edge of cycle ``w + 5 + NUM_BINS`` (see `Flags`_).
   at 16 bins, and a word written at that edge still takes the old averages.
 - The copies of earlier rounds have ended by ``H``, so the copy queue is empty
   there.
-- The arbiter takes each of the other ``2S + 20`` sources at most once before
+- The arbiter takes each of the other ``2S + 23`` sources at most once before
   it takes the last ``RES_SET`` entry of the round, because its pointer
   reaches every held ``RES_SET`` source before it comes back to a source it
   has passed.
@@ -3012,14 +3033,20 @@ registers, the edge of cycle ``w + 5 + NUM_BINS`` (see `Flags`_).
   dropped and queues no copy.
 - A copy word is written at every edge while a copy is queued.
 
-The last copy of a round therefore ends by edge ``H + D`` with
+Counting an entry that the move register holds at ``H`` as the first, the
+``n``-th entry to leave the move register after ``H`` is appended by edge
+``H + ceil(3 * n / 2)``. The first ``RES_SET`` entry of the round is at most
+the ``2S + 25``-th and the last at most the ``3S + 24``-th, and each copy
+writes ``W`` words. The last copy of a round therefore ends by edge
+``H + D`` with
 
-``D = max(3 * S + 33 + S * W, ceil((9 * S + 63) / 2) + W)``
+``D = max(3 * S + 38 + S * W, ceil((9 * S + 72) / 2) + W)``
 
-which is 209 edges at 16 sites of 16 bins, 12 edges before the first average
+which is 214 edges at 16 sites of 16 bins, 7 edges before the first average
 can move, and less than ``253 - 2 * NUM_BINS`` at every supported size. The
 first term is the last copy when all ``S`` set events wait behind every other
-source, and the second the copy of the last ``RES_SET`` entry taken.
+source and the copies run back to back, and the second the copy of the last
+``RES_SET`` entry taken.
 
 A slot stays reserved after the entry that names it leaves the log. You
 release it by writing its number to ``SNAP_RELEASE``. The write is legal only
@@ -3142,7 +3169,8 @@ Interrupts
 ~~~~~~~~~~
 
 ``IRQ_STATUS`` bits are W1C. ``o_irq`` is high while any bit of
-``IRQ_STATUS & IRQ_ENABLE`` is set, from the cycle the bit reads 1.
+``IRQ_STATUS & IRQ_ENABLE`` is set, from the cycle the bit reads 1. The edge
+at which a bit of a logged event is set is given in `Event sources`_.
 
 .. list-table::
    :header-rows: 1
@@ -4034,17 +4062,20 @@ Sharing region, 0xD000
      - ``SHARE_COORD``
      - RO
      - [0] the start quiet time runs, up to the last reclaim that ends it,
-       0; [1] a floor mismatch has been
-       seen since the start edge, 0; [31:16] ``SHARE_EPOCHS``, epochs
-       completed since the start edge, wrapping, 0
+       0, or 1 at socket 0 after a reset that ends with a start edge; [1] a
+       floor mismatch has been seen since the start edge, 0; [31:16]
+       ``SHARE_EPOCHS``, epochs completed since the start edge, wrapping, 0
    * - 0x038
      - ``SHARE_SUM``
      - RO
-     - [24:0] sum of ``C_s``, 0
+     - [24:0] sum of ``C_s``, 0, or ``i_socket_count * SHARE_FLOOR_RESET``
+       at socket 0 after a reset that ends with a start edge
    * - 0x03C
      - ``SHARE_HELD_P``
      - RO
-     - [24:0] ``P`` that the table is held to, 0
+     - [24:0] ``P`` that the table is held to, 0, or
+       ``i_socket_count * SHARE_FLOOR_RESET`` at socket 0 after a reset that
+       ends with a start edge
    * - 0x040
      - ``SHARE_TX_FRAMES``
      - RO
@@ -4076,7 +4107,9 @@ Sharing region, 0xD000
    * - 0x100 + 32 s
      - ``SOCK_C``
      - RO
-     - [21:0] ``C_s``, 0
+     - [21:0] ``C_s``, 0, or ``SHARE_FLOOR_RESET`` for
+       ``s < i_socket_count`` at socket 0 after a reset that ends with a
+       start edge
    * - 0x104 + 32 s
      - ``SOCK_TARGET``
      - RO
@@ -4109,13 +4142,21 @@ Sharing region, 0xD000
 
 The locked registers are written only while ``SHARE_CTRL.ENABLE`` is 0. A
 write to one of them while it is 1 completes with ``PSLVERR`` and changes
-nothing, as does a write of 0 to ``SHARE_EPOCH``, ``SHARE_TIMEOUT``,
-``SHARE_RETRY`` or ``SHARE_LOSS``, a write of ``P`` below ``i_socket_count
-* F``, and a write that sets ``ENABLE`` while the straps are in error or
-``P`` is below ``i_socket_count * F``. ``W`` takes effect at the next
-report. The counters and the coordinator's registers are cleared at every
-start edge. At the start edge of the coordinator, ``SOCK_C`` of every socket
-below ``i_socket_count`` becomes ``F``. The per-socket registers are mapped
+nothing, as does a write with a field of 0 to ``SHARE_EPOCH``,
+``SHARE_TIMEOUT``, ``SHARE_RETRY`` or ``SHARE_LOSS`` (bits outside the field
+are ignored), a write of ``P`` below ``i_socket_count * F``, and a write that
+sets ``ENABLE`` while the straps are in error or ``P`` is below
+``i_socket_count * F``. ``W`` takes effect at the next report.
+
+The counters are cleared at every start edge. At the start edge of the
+coordinator its registers take their start state: ``SHARE_COORD`` reads 1
+(the start quiet time runs), ``SOCK_C`` is ``F`` for every socket below
+``i_socket_count`` and 0 above, ``SHARE_SUM`` is ``i_socket_count * F``,
+``SHARE_HELD_P`` is ``P``, and ``SOCK_TARGET``, ``SOCK_PENDING``, the
+report registers and ``SOCK_STATE`` are 0. When ``SHARE_CTRL.ENABLE``
+resets to 1 the last reset edge is a start edge, so at socket 0 these
+registers leave reset in the start state of the reset settings, as the
+reset column gives. The per-socket registers are mapped
 for ``s < NUM_SOCKETS`` on every socket, and read the coordinator as it is
 in the cycle of the read, which at a socket other than 0 stays in its reset
 state. Offset 0x11C + 32 s is not mapped.
