@@ -64,8 +64,9 @@ Findings on the plan
        unread, drops events with the log full, checks the no-snapshot flag and
        counter, and checks every snapshot word against the model.
        ``log_snapshot_bound`` sets every site in one round of 64-sample
-       blocks behind other sources with reads during the copies, and the
-       specification's copy bound is asserted in every run.
+       blocks behind other sources with reads during the copies and checks
+       the specification's copy bound. Every other run checks only that each
+       snapshot holds its round's averages, against the model.
    * - DR-5
      - At ``NUM_CORES = 4`` the empty domains ramped to the top level with no
        budget.

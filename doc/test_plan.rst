@@ -760,8 +760,9 @@ Detection, damping and the event log
        other source entering at the same edge or just after: DVFS faults,
        the stray, the trip pin, escalations and sensor faults. A one-block
        sweep ends in that round, so its done entry leaves the arbiter pointer
-       at the first DVFS source, and the set events wait behind every other
-       source that can hold an event then. Back-to-back log reads and
+       at the first DVFS source, and the set events wait behind the sources
+       of release 1.0 that can hold an event then. The LDO, phase and sharing
+       sources are not driven, so the measured copy ends short of the bound. Back-to-back log reads and
        snapshot reads run during the copies. Every snapshot holds its
        round's averages and the last copy word lands within the
        specification's bound. The scenario prints the highest copy end

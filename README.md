@@ -634,13 +634,16 @@ or hang.
   threshold a flagged bin clears only when its average falls to `RES_FLOOR`
   or under.
 - The snapshot bound of the specification (every copy of a round ends within
-  209 edges of its set events at 16 sites of 16 bins, 12 edges before the next
-  round can move an average) is derived by reasoning and checked by
-  assertions in every run. `log_snapshot_bound` drives every event source and
-  places the arbiter pointer behind the set events, and reaches 118 of 145
-  edges at 16 sites of 8 bins. Its first term cannot be reached, because the
+  214 edges of its set events at 16 sites of 16 bins, 7 edges before the next
+  round can move an average) is derived by reasoning. Only
+  `log_snapshot_bound` checks it: it drives the event sources of release 1.0
+  and places the arbiter pointer behind the set events, and reaches 118 of
+  150 edges at 16 sites of 8 bins. It does not drive the LDO, phase and
+  sharing sources, and its first term cannot be reached, because the
   clear-event sources of the sites that set in a round cannot hold an event
-  in that round. No shipped build has 16 sites of 16 bins.
+  in that round. Every other run checks only that each snapshot holds its
+  round's averages, against the model. No shipped build has 16 sites of
+  16 bins.
 - A transfer due to complete in the first cycle of reset completes there,
   because the APB outputs are registered, and a write completed there leaves
   no trace. The specification states this. The test cannot observe the edge
