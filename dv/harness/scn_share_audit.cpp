@@ -3,35 +3,13 @@
 #include <cstdio>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
 using namespace wk;
 
 constexpr uint16_t socket_report_hold(int s) { return static_cast<uint16_t>(0xD10C + 32 * s); }
-
-ShareTiming audit_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
-}
-
-template <typename Body>
-void with_audit_bench(Context& ctx, const ShareTiming& timing, Body body) {
-  ShareBench bench(ctx, 2, timing);
-  try {
-    if (!bench.start()) ctx.fail("not every socket reached contact");
-    body(bench);
-  } catch (const Abort&) {
-    bench.finish();
-    throw;
-  }
-  bench.finish();
-}
 
 // Member fields of SHARE_MEMBER: applied bit and the number of the last applied grant
 struct MemberView {
@@ -71,12 +49,6 @@ ReportView report_view(ShareBench& b, int s) {
   return v;
 }
 
-// Wait for the member of socket s to take its next grant
-bool next_member_grant(ShareBench& b, int s, uint64_t max_cycles) {
-  const uint64_t taken = b.p().socket(s).model.share().grants_taken();
-  return b.p().wait_until([&]() { return b.p().socket(s).model.share().grants_taken() != taken; }, max_cycles);
-}
-
 }  // namespace
 
 // S-2 as the review gives it: the member's answer to grant N crosses the retry N+1, the member restarts while
@@ -89,7 +61,7 @@ WK_SCENARIO(share_audit_s2_crossing, "a stale answer crossing a retry and a memb
   t.timeout = 30;
   t.retry = 4;
   t.loss = 24;
-  with_audit_bench(ctx, t, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, t, [&](ShareBench& b) {
     const int s = 1;
     Platform& p = b.p();
     b.wait_epochs(1, 2);
@@ -97,7 +69,7 @@ WK_SCENARIO(share_audit_s2_crossing, "a stale answer crossing a retry and a memb
     p.fabric.down(s).latency_min = p.fabric.down(s).latency_max = 1500;
 
     // Let grant N reach the member, then hold both transmitters
-    ctx.check(next_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
+    ctx.check(wait_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
     const uint64_t taken = p.cycle();
     const uint8_t granted = b.coord->ref.entry(s).newest;
     const uint32_t value = b.coord->ref.entry(s).newest_value;
@@ -175,14 +147,14 @@ WK_SCENARIO(share_audit_s2_crossing, "a stale answer crossing a retry and a memb
 // first report after the reclaim. It names the new probe number 1, but the socket must stay out.
 WK_SCENARIO(share_audit_first_report, "the first report after a reclaim, from before the member's fall, does not "
                                       "return its socket", 16000000) {
-  with_audit_bench(ctx, audit_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = 1;
     Platform& p = b.p();
 
     // Wait for the grant numbered 1 to reach the member
     bool found = false;
     for (int k = 0; k < 40 && !found; ++k) {
-      if (!next_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod)) break;
+      if (!wait_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod)) break;
       found = b.coord->ref.entry(s).newest == 1;
     }
     ctx.check(found, "socket %d never took a grant numbered 1", s);
@@ -234,10 +206,7 @@ WK_SCENARIO(share_audit_first_report, "the first report after a reclaim, from be
 
     // Heal: the member applies a probe and its answer returns the socket
     p.fabric.cut(s, false, false);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 6) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    b.coord->compare_registers(true);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 6, true);
   });
 }
 
@@ -245,13 +214,12 @@ WK_SCENARIO(share_audit_first_report, "the first report after a reclaim, from be
 // reference after each
 WK_SCENARIO(share_audit_quiet_report, "every report of a quiet socket is taken into its report fields and C",
             8000000) {
-  with_audit_bench(ctx, audit_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = 1;
     Platform& p = b.p();
     p.fabric.keep_log = true;
     p.fabric.cut(s, false, true);
-    ctx.check(p.wait_until([&]() { return b.coord->ref.entry(s).state == ShareCoordRef::kQuiet; },
-                           (b.timing.loss + 3 * b.timing.epoch) * kSharePeriod),
+    ctx.check(wait_coord_state(b, s, ShareCoordRef::kQuiet, (b.timing.loss + 3 * b.timing.epoch) * kSharePeriod),
               "socket %d did not leave contact", s);
     int checked = 0;
     while (b.coord->ref.entry(s).state == ShareCoordRef::kQuiet) {
@@ -288,9 +256,7 @@ WK_SCENARIO(share_audit_quiet_report, "every report of a quiet socket is taken i
     }
     ctx.check(checked >= 1, "no report of socket %d was checked during its quiet time", s);
     p.fabric.cut(s, false, false);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 4) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 4, false);
   });
 }
 
@@ -304,7 +270,7 @@ WK_SCENARIO(share_audit_s4_last_grant, "a member whose last grant was the last o
   t.timeout = 6;
   t.retry = 4;
   t.loss = 3;
-  with_audit_bench(ctx, t, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, t, [&](ShareBench& b) {
     const int s = 1;
     Platform& p = b.p();
     const int latency = static_cast<int>(ctx.opt.get_int("down_latency", 3900));
@@ -313,14 +279,14 @@ WK_SCENARIO(share_audit_s4_last_grant, "a member whose last grant was the last o
     p.fabric.down(s).latency_min = p.fabric.down(s).latency_max = std::min(latency, Fabric::kLatencyBound);
 
     // Reset the member so that its pass starts a few cycles before the next epoch's grant reaches it
-    ctx.check(next_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
+    ctx.check(wait_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
     const uint64_t first = p.cycle();
     const uint64_t epoch_cycles = b.timing.epoch * kSharePeriod;
     p.step(first + epoch_cycles - phase - 5 * kSharePeriod - 4 - p.cycle());
     b.reset_socket(s, 4);
 
     // Cut both directions as soon as the member takes that grant
-    ctx.check(next_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
+    ctx.check(wait_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod), "no grant reached socket %d", s);
     p.fabric.cut(s, true, true);
     const uint64_t cut = p.cycle();
     const uint64_t frames = p.fabric.down(s).taken;
@@ -367,8 +333,6 @@ WK_SCENARIO(share_audit_s4_last_grant, "a member whose last grant was the last o
     // Heal and return
     p.fabric.set_latency(b.setup.latency_min, b.setup.latency_max);
     p.fabric.cut(s, false, false);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 4) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 4, false);
   });
 }

@@ -3,43 +3,11 @@
 #include <cstdio>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
 using namespace wk;
-
-ShareTiming short_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
-}
-
-// Retry well inside the epoch, so that a retry comes before the next epoch's grant; the timeout outlasts the epoch
-ShareTiming retry_timing() {
-  ShareTiming t = short_timing();
-  t.epoch = 8;
-  t.timeout = 12;
-  t.loss = 7;
-  return t;
-}
-
-// Run a body on a bench, folding every verdict into the main context
-template <typename Body>
-void with_bench(Context& ctx, int default_sockets, const ShareTiming& timing, Body body) {
-  ShareBench bench(ctx, default_sockets, timing);
-  try {
-    if (!bench.start()) ctx.fail("not every socket reached contact");
-    body(bench);
-  } catch (const Abort&) {
-    bench.finish();
-    throw;
-  }
-  bench.finish();
-}
 
 // Next grant issue to socket s as the reference saw it, within max_cycles
 bool wait_issue(ShareBench& b, int s, uint64_t max_cycles) {
@@ -54,7 +22,7 @@ bool wait_issue(ShareBench& b, int s, uint64_t max_cycles) {
 // Each epoch's targets, C, sum and held P at socket 0 against the coordinator reference
 WK_SCENARIO(share_coord_epochs, "the coordinator's targets, table, sum and held P match its reference every epoch",
             8000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int epochs = static_cast<int>(ctx.opt.get_int("epochs", 4));
     std::uniform_int_distribution<int> level(0, kNumLevels - 1);
     for (int e = 0; e < epochs; ++e) {
@@ -65,8 +33,7 @@ WK_SCENARIO(share_coord_epochs, "the coordinator's targets, table, sum and held 
                static_cast<unsigned long long>(b.coord->ref.epochs()), differ, shares);
       if (e >= 1 && e + 1 < epochs) {
         const int s = e % b.p().count();
-        b.setup.level[static_cast<size_t>(s)] = level(ctx.rng);
-        set_socket_level(b.p(), s, b.setup.level[static_cast<size_t>(s)]);
+        set_bench_level(b, s, level(ctx.rng));
       }
     }
     b.wait_epochs(2, 2);
@@ -77,12 +44,11 @@ WK_SCENARIO(share_coord_epochs, "the coordinator's targets, table, sum and held 
 
 // A grant lost toward a member: the retry under the next number brings the member to its target
 WK_SCENARIO(share_lost_grant, "a lost grant is retried under the next sequence number and applied", 8000000) {
-  with_bench(ctx, 2, retry_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_retry_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 2);
     // Move the target, then lose the grant that carries it
-    b.setup.level[static_cast<size_t>(s)] = (b.setup.level[static_cast<size_t>(s)] + 4) % kNumLevels;
-    set_socket_level(b.p(), s, b.setup.level[static_cast<size_t>(s)]);
+    set_bench_level(b, s, (b.setup.level[static_cast<size_t>(s)] + 4) % kNumLevels);
     b.wait_epochs(1, 1);
     b.p().fabric.cut(s, false, true);
     const uint64_t retries = b.coord->ref.retries;
@@ -100,11 +66,10 @@ WK_SCENARIO(share_lost_grant, "a lost grant is retried under the next sequence n
 
 // An answer lost on the way up: the grant is retried and the retry's answer clears the count
 WK_SCENARIO(share_lost_answer, "a lost answer leads to a retry whose answer clears the unanswered count", 8000000) {
-  with_bench(ctx, 2, retry_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_retry_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 2);
-    b.setup.level[static_cast<size_t>(s)] = (b.setup.level[static_cast<size_t>(s)] + 3) % kNumLevels;
-    set_socket_level(b.p(), s, b.setup.level[static_cast<size_t>(s)]);
+    set_bench_level(b, s, (b.setup.level[static_cast<size_t>(s)] + 3) % kNumLevels);
     b.wait_epochs(1, 0);
     const uint64_t retries = b.coord->ref.retries;
     ctx.check(wait_issue(b, s, (b.timing.epoch + 1) * kSharePeriod), "no grant to socket %d", s);
@@ -123,11 +88,10 @@ WK_SCENARIO(share_lost_answer, "a lost answer leads to a retry whose answer clea
 
 // A retry in flight when its member is reset: the member applies it afresh and its first report keeps C
 WK_SCENARIO(share_retry_reset, "a retry in flight across a member reset is applied and never undercounted", 8000000) {
-  with_bench(ctx, 2, retry_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_retry_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 2);
-    b.setup.level[static_cast<size_t>(s)] = 7;
-    set_socket_level(b.p(), s, 7);
+    set_bench_level(b, s, 7);
     b.wait_epochs(1, 0);
     ctx.check(wait_issue(b, s, (b.timing.epoch + 1) * kSharePeriod), "no grant to socket %d", s);
     b.p().fabric.cut(s, true, false);
@@ -145,14 +109,14 @@ WK_SCENARIO(share_retry_reset, "a retry in flight across a member reset is appli
 
 // Cuts up, down and both in turn, each healed: loss, quiet time, reclaim, the excess lent, the return
 WK_SCENARIO(share_cuts, "cuts in each direction alone and both, each healed, with loss, reclaim and return", 12000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     const char* names[] = {"up", "down", "both"};
     for (int k = 0; k < 3; ++k) {
       const bool up = k != 1, down = k != 0;
       b.p().fabric.cut(s, up, down);
       const uint64_t from = b.p().cycle();
-      const bool out = b.p().wait_until([&]() { return b.coord->ref.entry(s).state == ShareCoordRef::kOut; },
+      const bool out = wait_coord_state(b, s, ShareCoordRef::kOut,
                                         (b.timing.loss + b.timing.timeout + 8 + 2 * b.timing.epoch) * kSharePeriod);
       ctx.check(out, "cut %s: socket %d not reclaimed", names[k], s);
       ctx.info("cut %s: socket %d reclaimed after %.1f periods", names[k], s,
@@ -178,7 +142,7 @@ WK_SCENARIO(share_cuts, "cuts in each direction alone and both, each healed, wit
 // Member reset and disable in mid-traffic, under random loss
 WK_SCENARIO(share_member_reset, "a member reset and a member disable in mid-traffic keep the platform within P",
             10000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 1);
     b.p().step(static_cast<uint64_t>(ctx.rng() % kSharePeriod));
@@ -200,20 +164,14 @@ WK_SCENARIO(share_member_reset, "a member reset and a member disable in mid-traf
 
 // Coordinator reset and disable in mid-traffic: the start quiet time holds every member until it falls
 WK_SCENARIO(share_coord_reset, "a coordinator reset and disable in mid-traffic keep the platform within P", 16000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const std::string part = ctx.opt.get("part", "both");
     b.wait_epochs(1, 1);
     if (part != "disable") {
       b.p().step(static_cast<uint64_t>(ctx.rng() % kSharePeriod));
       ctx.info("socket 0 reset in mid-traffic");
       b.reset_socket(0, 5);
-      ctx.check(b.p().wait_until(
-                    [&]() {
-                      for (int s = 0; s < b.p().count(); ++s)
-                        if (b.coord->ref.entry(s).state != ShareCoordRef::kContact) return false;
-                      return true;
-                    },
-                    (66 + 4 * b.timing.epoch) * kSharePeriod),
+      ctx.check(b.p().wait_until([&]() { return all_contact(b); }, (66 + 4 * b.timing.epoch) * kSharePeriod),
                 "not every socket back in contact after the coordinator's reset");
       b.p().settle_platform();
       b.wait_epochs(2, 2);
@@ -224,13 +182,7 @@ WK_SCENARIO(share_coord_reset, "a coordinator reset and disable in mid-traffic k
     b.disable_socket(0);
     b.p().step(4 * kSharePeriod);
     b.enable_socket(0);
-    ctx.check(b.p().wait_until(
-                  [&]() {
-                    for (int s = 0; s < b.p().count(); ++s)
-                      if (b.coord->ref.entry(s).state != ShareCoordRef::kContact) return false;
-                    return true;
-                  },
-                  (66 + 4 * b.timing.epoch) * kSharePeriod),
+    ctx.check(b.p().wait_until([&]() { return all_contact(b); }, (66 + 4 * b.timing.epoch) * kSharePeriod),
               "not every socket back in contact after the coordinator's enable");
     b.wait_epochs(2, 2);
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference after the coordinator enable");
@@ -239,7 +191,7 @@ WK_SCENARIO(share_coord_reset, "a coordinator reset and disable in mid-traffic k
 
 // P lowered below the sum of C, then raised: held P, sum and shares against the references
 WK_SCENARIO(share_platform_steps, "P lowered below the sum of C and raised again", 8000000) {
-  with_bench(ctx, 3, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 3, share_short_timing(), [&](ShareBench& b) {
     b.wait_epochs(1, 2);
     const uint64_t high = b.setup.platform;
     const uint64_t low = static_cast<uint64_t>(b.p().count()) * 1000 + 500;
@@ -266,7 +218,7 @@ WK_SCENARIO(share_platform_steps, "P lowered below the sum of C and raised again
 
 // Socket counts 1, 2 and NUM_SOCKETS, with every epoch's registers against the reference
 WK_SCENARIO(share_counts, "one socket, two and NUM_SOCKETS share P with the coordinator reference", 8000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     for (int e = 0; e < 3; ++e) {
       b.wait_epochs(1, 2);
       b.coord->compare_registers(true);
@@ -277,7 +229,7 @@ WK_SCENARIO(share_counts, "one socket, two and NUM_SOCKETS share P with the coor
 
 // Sequence numbers wrap over many epochs of keep-alives and changes
 WK_SCENARIO(share_seq_wrap, "sequence numbers wrap over more than sixteen grants to a socket", 12000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     uint64_t grants = 0;
     uint8_t last = b.coord->ref.entry(s).newest;
@@ -285,8 +237,7 @@ WK_SCENARIO(share_seq_wrap, "sequence numbers wrap over more than sixteen grants
     const int epochs = static_cast<int>(ctx.opt.get_int("epochs", 20));
     for (int e = 0; e < epochs; ++e) {
       if (e % 5 == 2) {
-        b.setup.level[static_cast<size_t>(s)] = (b.setup.level[static_cast<size_t>(s)] + 5) % kNumLevels;
-        set_socket_level(b.p(), s, b.setup.level[static_cast<size_t>(s)]);
+        set_bench_level(b, s, (b.setup.level[static_cast<size_t>(s)] + 5) % kNumLevels);
       }
       b.wait_epochs(1, 1);
       const uint8_t now = b.coord->ref.entry(s).newest;
@@ -305,11 +256,10 @@ WK_SCENARIO(share_seq_wrap, "sequence numbers wrap over more than sixteen grants
 
 // Reports taken during a quiet time, with the grants cut: C follows the reports, no grant goes out
 WK_SCENARIO(share_quiet_report, "reports during a quiet time are taken and nothing is sent to the socket", 8000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.p().fabric.cut(s, false, true);
-    ctx.check(b.p().wait_until([&]() { return b.coord->ref.entry(s).state == ShareCoordRef::kQuiet; },
-                               (b.timing.loss + 3 * b.timing.epoch) * kSharePeriod),
+    ctx.check(wait_coord_state(b, s, ShareCoordRef::kQuiet, (b.timing.loss + 3 * b.timing.epoch) * kSharePeriod),
               "socket %d did not leave contact", s);
     const uint64_t reports = b.coord->ref.reports_taken;
     const uint64_t frames = b.p().fabric.down(s).taken;
@@ -327,7 +277,7 @@ WK_SCENARIO(share_quiet_report, "reports during a quiet time are taken and nothi
 
 // Frames of every drop reason at socket 0 and at a member, each counted once
 WK_SCENARIO(share_drops, "dropped frames of every kind are counted at socket 0 and at a member", 8000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int m = 1;
     const int count = b.p().count();
     b.wait_epochs(1, 1);
@@ -388,7 +338,7 @@ WK_SCENARIO(share_drops, "dropped frames of every kind are counted at socket 0 a
 // Transmit back-pressure longer than an epoch, at socket 0 and then at a member
 WK_SCENARIO(share_backpressure, "transmit back-pressure held longer than an epoch at socket 0 and at a member",
             10000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int m = b.p().count() - 1;
     for (int s : {0, m}) {
       const uint64_t hold = (b.timing.epoch + 2) * kSharePeriod;
@@ -407,7 +357,7 @@ WK_SCENARIO(share_backpressure, "transmit back-pressure held longer than an epoc
 
 // An APB access and a link beat in the first cycle after each reset, at a member and at socket 0
 WK_SCENARIO(share_reset_first_cycle, "an APB access and a link beat in the first cycle after each reset", 12000000) {
-  with_bench(ctx, 2, short_timing(), [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int count = b.p().count();
     for (int s : {count - 1, 0}) {
       const int from = s == 0 ? 1 : 0;

@@ -3,7 +3,7 @@
 #include <random>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
@@ -85,19 +85,14 @@ WK_SCENARIO(share_report_regs,
             "SOCK_REPORT_H, SOCK_REPORT_D, SOCK_REPORT_F and the report fields of SOCK_STATE of every socket read "
             "the last report that the coordinator reference took",
             12000000) {
-  ShareTiming timing;
-  timing.epoch = 4;
-  timing.timeout = 6;
-  timing.retry = 4;
-  timing.loss = 6;
-  ShareBench b(ctx, 3, timing);
-  try {
-    // Give the last socket a floor of its own, so that its reports carry the mismatch bit
+  // Give the last socket a floor of its own, so that its reports carry the mismatch bit
+  const auto floors = [&](ShareBench& b) {
     if (ctx.opt.get_int("floor_mismatch", 1) != 0) {
       b.floors.assign(static_cast<size_t>(b.setup.sockets), 0);
       b.floors.back() = 1200;
     }
-    if (!b.start()) ctx.fail("not every socket reached contact");
+  };
+  run_share_bench(ctx, 3, share_short_timing(), floors, [&](ShareBench& b) {
     Platform& p = b.p();
 
     // Read before and after demand changes, once the epoch's walk and answers are done
@@ -118,15 +113,9 @@ WK_SCENARIO(share_report_regs,
                  e.report.ack ? 1 : 0, e.mismatch ? 1 : 0);
       }
       const int s = round % p.count();
-      b.setup.level[static_cast<size_t>(s)] = (b.setup.level[static_cast<size_t>(s)] + 1 + level(ctx.rng)) %
-                                              kNumLevels;
-      set_socket_level(p, s, b.setup.level[static_cast<size_t>(s)]);
+      set_bench_level(b, s, (b.setup.level[static_cast<size_t>(s)] + 1 + level(ctx.rng)) % kNumLevels);
     }
     ctx.check(b.coord->ref.reports_taken > 0, "the coordinator reference took no report");
     ctx.info("report registers: %d fields matched, %d differ, %d reads with PSLVERR", matched, differ, errors);
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

@@ -5,7 +5,7 @@
 #include <memory>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
@@ -14,15 +14,6 @@ using namespace wk;
 constexpr uint32_t kFloorReset = ShareRef::kFloorReset;
 constexpr uint32_t kPlatformMask = (1u << 25) - 1;
 constexpr uint32_t kBudgetHigh = 200000;
-
-ShareTiming reset_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
-}
 
 std::vector<int> every_socket(Platform& p) {
   std::vector<int> all;
@@ -158,6 +149,25 @@ void bring_up_after_reset(Platform& p, int level) {
   share_bring_up(p, level, kBudgetHigh);
 }
 
+// Start state at the first reads after a reset, and again at each of the next epochs once the levels are back
+void expect_start_epochs(Context& log, Platform& p, ShareCoordCheck& coord, const char* first, int epochs) {
+  int differ = expect_start_state(p, first, true);
+  differ += coord.compare_registers(true);
+  log.info("first reads after the reset: %d registers differ", differ);
+
+  // Check each epoch more than 1,000 cycles after its strobe edge, once the targets are registered
+  bring_up_after_reset(p, kNumLevels - 1);
+  p.step(2000);
+  for (int e = 1; e <= epochs; ++e) {
+    p.step(8 * kSharePeriod);
+    char when[60];
+    std::snprintf(when, sizeof when, "epoch %d after the reset", e);
+    differ = expect_start_state(p, when, false);
+    differ += coord.compare_registers(true);
+    log.info("%s: %d registers differ", when, differ);
+  }
+}
+
 // Verdicts of a context that stood in for socket 0, folded into the scenario's own
 void fold(Context& into, Context& from) {
   for (const std::string& text : from.failures()) into.check(false, "%s", text.c_str());
@@ -171,14 +181,14 @@ void fold(Context& into, Context& from) {
 
 // Settings written away from their reset values, sharing run, then one reset edge at every socket
 void reset_after_settings(Context& ctx) {
-  ShareBench b(ctx, kNumSockets, reset_timing());
-  try {
+  const auto settings = [](ShareBench& b) {
+    const int count = b.p().count();
+    b.floors.assign(static_cast<size_t>(count), 2 * kFloorReset);
+    b.setup.platform = 2500ull * static_cast<uint64_t>(count);
+  };
+  run_share_bench(ctx, kNumSockets, share_short_timing(), settings, [&](ShareBench& b) {
     Platform& p = b.p();
     const int count = p.count();
-    const uint32_t floor = 2 * kFloorReset;
-    b.floors.assign(static_cast<size_t>(count), floor);
-    b.setup.platform = 2500ull * static_cast<uint64_t>(count);
-    if (!b.start()) ctx.fail("not every socket reached contact");
     b.wait_epochs(2, 1);
     ctx.info("before the reset: SHARE_SUM %u, SHARE_HELD_P %u, SOCK_C(0) %u, S at socket 0 %u",
              p.read(0, share_reg::kSum), p.read(0, share_reg::kHeldPlatform), p.read(0, share_reg::socket_c(0)),
@@ -206,26 +216,8 @@ void reset_after_settings(Context& ctx) {
     p.check.platform = static_cast<uint64_t>(count) * kFloorReset;
     p.check.lowering = false;
 
-    int differ = expect_start_state(p, "first reads after the reset", true);
-    differ += b.coord->compare_registers(true);
-    ctx.info("first reads after the reset: %d registers differ", differ);
-
-    // Check each epoch more than 1,000 cycles after its strobe edge, once the targets are registered
-    bring_up_after_reset(p, kNumLevels - 1);
-    p.step(2000);
-    for (int e = 1; e <= 3; ++e) {
-      p.step(8 * kSharePeriod);
-      char when[60];
-      std::snprintf(when, sizeof when, "epoch %d after the reset", e);
-      differ = expect_start_state(p, when, false);
-      differ += b.coord->compare_registers(true);
-      ctx.info("%s: %d registers differ", when, differ);
-    }
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+    expect_start_epochs(ctx, p, *b.coord, "first reads after the reset", 3);
+  });
 }
 
 // Fresh blocks in the random initial state, whose first reset is one edge long
@@ -242,20 +234,7 @@ void reset_from_random_state(Context& ctx) {
     try {
       fresh->info("%d fresh sockets from the random initial state, i_rst_n low for one edge", p.count());
       p.reset(1);
-      int differ = expect_start_state(p, "first reads after the only reset edge", true);
-      differ += coord.compare_registers(true);
-      fresh->info("first reads after the reset: %d registers differ", differ);
-
-      bring_up_after_reset(p, kNumLevels - 1);
-      p.step(2000);
-      for (int e = 1; e <= 2; ++e) {
-        p.step(8 * kSharePeriod);
-        char when[60];
-        std::snprintf(when, sizeof when, "epoch %d after the reset", e);
-        differ = expect_start_state(p, when, false);
-        differ += coord.compare_registers(true);
-        fresh->info("%s: %d registers differ", when, differ);
-      }
+      expect_start_epochs(*fresh, p, coord, "first reads after the only reset edge", 2);
     } catch (const Abort&) {
       coord.finish();
       p.finish();
@@ -400,22 +379,24 @@ WK_SCENARIO(share_enable_epoch_step, "a strobe in the first cycle after ENABLE i
 // A held increase due at the edge that registers the next targets leaves the held bit clear
 WK_SCENARIO(share_held_at_register, "a held increase due at the edge that registers new targets leaves the held bit clear",
             3000000) {
-  ShareBench b(ctx, kNumSockets, reset_timing());
-  try {
-    Platform& p = b.p();
-    const ShareCoordRef& ref = b.coord->ref;
-    const int count = p.count();
-    const int held_socket = count - 1;
+  // Set the demands and P so that the last socket's raise is held
+  const auto demands = [&](ShareBench& b) {
+    const int count = b.p().count();
     if (count < 3) ctx.fail("needs at least three sockets, so that the held socket's own issue comes late in the walk");
-    const int64_t epoch_cycles = static_cast<int64_t>(b.timing.epoch * kSharePeriod);
 
     // Every demand within reach except those of socket 0 and the held socket, which share the excess
     for (int s = 0; s < count; ++s) b.setup.level[static_cast<size_t>(s)] = 0;
     b.setup.level[0] = kNumLevels / 2;
-    b.setup.level[static_cast<size_t>(held_socket)] = kNumLevels - 1;
+    b.setup.level[static_cast<size_t>(count - 1)] = kNumLevels - 1;
     // P leaves 10,400 of excess to those two, short of their wants after the swap, so no other target moves
     b.setup.platform = static_cast<uint64_t>(count) * kFloorReset + 600ull * static_cast<uint64_t>(count - 2) + 10400;
-    if (!b.start()) ctx.fail("not every socket reached contact");
+  };
+  run_share_bench(ctx, kNumSockets, share_short_timing(), demands, [&](ShareBench& b) {
+    Platform& p = b.p();
+    const ShareCoordRef& ref = b.coord->ref;
+    const int count = p.count();
+    const int held_socket = count - 1;
+    const int64_t epoch_cycles = static_cast<int64_t>(b.timing.epoch * kSharePeriod);
     b.wait_epochs(1, 1);
     uint64_t platform = b.setup.platform;
 
@@ -444,8 +425,7 @@ WK_SCENARIO(share_held_at_register, "a held increase due at the edge that regist
 
     // Socket 0's demand falls, so its excess goes to the held socket alone, whose raise finds no room until
     // socket 0 answers its decrease
-    b.setup.level[0] = 0;
-    set_socket_level(p, 0, 0);
+    set_bench_level(b, 0, 0);
     const ShareCoordRef::Entry& entry = ref.entry(held_socket);
     int64_t swap_strobe = -1;
     for (int e = 0; e < 4 && swap_strobe < 0; ++e) {
@@ -525,9 +505,5 @@ WK_SCENARIO(share_held_at_register, "a held increase due at the edge that regist
     b.wait_epochs(2, 1);
     b.coord->compare_registers(true);
     p.settle_platform();
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

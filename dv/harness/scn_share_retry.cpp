@@ -4,7 +4,7 @@
 #include <memory>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
@@ -35,25 +35,26 @@ uint32_t state_unanswered(uint32_t state) { return (state >> 8) & 0xF; }
 // pass, after SHARE_RETRY = 1 period; the coordinator retries it over the loopback under the next number
 WK_SCENARIO(share_retry_loopback, "a grant to socket 0 unanswered for the retry time is retried under the next number",
             8000000) {
-  ShareBench b(ctx, 2, loopback_timing());
-  const int count = b.p().count();
   const uint32_t floor_value = 1000;
-  if (!ctx.opt.has("latency_max")) b.setup.latency_max = 40;
-  b.setup.level.assign(static_cast<size_t>(count), 7);
-  b.setup.level[0] = 0;
-
-  // Record socket 0's grant changes
   auto watch = std::make_shared<GrantWatch>();
-  Context* own = &b.p().socket(0);
-  own->after_edge.push_back([watch, own](const PortSample& s) {
-    if (!s.rst_n) return;
-    if (!watch->last.empty() && s.core_grant != watch->last)
-      watch->changes.push_back(static_cast<uint64_t>(own->dut_cycle() - 1));
-    watch->last = s.core_grant;
-  });
 
-  try {
-    if (!b.start()) ctx.fail("not every socket reached contact");
+  // Shorten the link and raise every demand but socket 0's
+  const auto prepare = [&](ShareBench& b) {
+    if (!ctx.opt.has("latency_max")) b.setup.latency_max = 40;
+    b.setup.level.assign(static_cast<size_t>(b.p().count()), 7);
+    b.setup.level[0] = 0;
+
+    // Record socket 0's grant changes
+    Context* own = &b.p().socket(0);
+    own->after_edge.push_back([watch, own](const PortSample& s) {
+      if (!s.rst_n) return;
+      if (!watch->last.empty() && s.core_grant != watch->last)
+        watch->changes.push_back(static_cast<uint64_t>(own->dut_cycle() - 1));
+      watch->last = s.core_grant;
+    });
+  };
+  run_share_bench(ctx, 2, loopback_timing(), prepare, [&](ShareBench& b) {
+    const int count = b.p().count();
     ShareCoordRef& ref = b.coord->ref;
     b.wait_epochs(2, 2);
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference before the swap");
@@ -184,9 +185,5 @@ WK_SCENARIO(share_retry_loopback, "a grant to socket 0 unanswered for the retry 
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference after the retry");
     ctx.check(b.coord->compare_registers(true) == 0, "coordinator registers differ at the end");
     ctx.check(ref.entry(0).state == ShareCoordRef::kContact, "socket 0 left contact");
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

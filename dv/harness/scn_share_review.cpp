@@ -3,69 +3,17 @@
 #include <cstdio>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
-
-namespace {
+#include "share_util.h"
 
 using namespace wk;
-
-ShareTiming review_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
-}
-
-// Retry inside the epoch, with a timeout that outlasts the epoch
-ShareTiming retry_timing() {
-  ShareTiming t = review_timing();
-  t.epoch = 8;
-  t.timeout = 12;
-  t.loss = 7;
-  return t;
-}
-
-template <typename Prepare, typename Body>
-void run_bench(Context& ctx, int default_sockets, const ShareTiming& timing, Prepare prepare, Body body) {
-  ShareBench bench(ctx, default_sockets, timing);
-  try {
-    prepare(bench);
-    if (!bench.start()) ctx.fail("not every socket reached contact");
-    body(bench);
-  } catch (const Abort&) {
-    bench.finish();
-    throw;
-  }
-  bench.finish();
-}
-
-bool all_contact(ShareBench& b) {
-  for (int s = 0; s < b.p().count(); ++s)
-    if (b.coord->ref.entry(s).state != ShareCoordRef::kContact) return false;
-  return true;
-}
-
-// Cycle at which the member of socket s next takes a grant, as its own model saw it
-bool wait_member_grant(ShareBench& b, int s, uint64_t max_cycles, uint64_t* at) {
-  const uint64_t taken = b.p().socket(s).model.share().grants_taken();
-  const bool ok =
-      b.p().wait_until([&]() { return b.p().socket(s).model.share().grants_taken() != taken; }, max_cycles);
-  *at = static_cast<uint64_t>(b.p().socket(s).dut_cycle());
-  return ok;
-}
-
-}  // namespace
 
 // S-2: a member reset while a retry is in flight and a report of the old grant is on its way up
 WK_SCENARIO(share_s2_retry_reset, "a retry crossing a member reset and a stale report never lowers C below H",
             8000000) {
-  run_bench(ctx, 2, retry_timing(), [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_retry_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 2);
-    b.setup.level[static_cast<size_t>(s)] = 7;
-    set_socket_level(b.p(), s, 7);
+    set_bench_level(b, s, 7);
     b.wait_epochs(1, 0);
 
     // Lose the answer, then let the member's reports take most of a period up while the retry goes down slowly
@@ -80,19 +28,16 @@ WK_SCENARIO(share_s2_retry_reset, "a retry crossing a member reset and a stale r
     b.reset_socket(s, 4);
     ctx.check(b.p().read(s, share_reg::kCtrl) == 1, "socket %d left reset with sharing disabled", s);
     b.p().fabric.set_latency(b.setup.latency_min, b.setup.latency_max);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 6) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    b.coord->compare_registers(true);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 6, true);
   });
 }
 
 // S-3: the coordinator restarts with a short timeout while a member holds a long-timeout grant behind a cut
 WK_SCENARIO(share_s3_start_quiet, "a restarted coordinator waits out a long-timeout grant held behind a cut",
             16000000) {
-  ShareTiming t = review_timing();
+  ShareTiming t = share_short_timing();
   t.timeout = 40;
-  run_bench(ctx, 2, t, [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, t, [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 1);
     const uint32_t held = b.p().read(s, share_reg::kShare) & kShareMax;
@@ -127,7 +72,7 @@ WK_SCENARIO(share_s3_start_quiet, "a restarted coordinator waits out a long-time
 // S-4: the member's timeout placed just after a pass sampled S; the quiet time covers that pass
 WK_SCENARIO(share_s4_fall_after_pass, "a member timing out just after a pass sampled S is reclaimed only after it",
             10000000) {
-  run_bench(ctx, 2, review_timing(), [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     const uint64_t want = static_cast<uint64_t>(ctx.opt.get_int("phase", 2));
     b.p().fabric.down(s).latency_min = b.p().fabric.down(s).latency_max = 100;
@@ -163,20 +108,16 @@ WK_SCENARIO(share_s4_fall_after_pass, "a member timing out just after a pass sam
 // S-6: an increase cut short by the headroom is issued again as soon as an answer frees budget
 WK_SCENARIO(share_held_increase, "a held increase is issued on the answer that frees budget, before the next epoch",
             8000000) {
-  run_bench(ctx, 2, review_timing(), [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int up = b.p().count() - 1;
-    b.setup.level[0] = 7;
-    b.setup.level[static_cast<size_t>(up)] = 0;
-    set_socket_level(b.p(), 0, 7);
-    set_socket_level(b.p(), up, 0);
+    set_bench_level(b, 0, 7);
+    set_bench_level(b, up, 0);
     b.wait_epochs(2, 2);
     b.compare_shares(true);
 
     // Swap the demands: socket 0 must come down before the other can go up
-    b.setup.level[0] = 0;
-    b.setup.level[static_cast<size_t>(up)] = 7;
-    set_socket_level(b.p(), 0, 0);
-    set_socket_level(b.p(), up, 7);
+    set_bench_level(b, 0, 0);
+    set_bench_level(b, up, 7);
     const uint64_t held = b.coord->ref.held_issues;
     b.wait_epochs(2, 0);
     const uint64_t epoch = b.coord->ref.epochs();
@@ -191,47 +132,45 @@ WK_SCENARIO(share_held_increase, "a held increase is issued on the answer that f
 // S-7: unequal floors: the mismatch event and interrupt, reclaim at the reported floor, platform within P
 WK_SCENARIO(share_floors, "unequal floors raise the mismatch event and interrupt and keep the platform within P",
             10000000) {
-  run_bench(ctx, 2, review_timing(),
-            [](ShareBench& b) {
-              b.floors.assign(static_cast<size_t>(b.p().count()), 0);
-              b.floors.back() = 1200;
-            },
-            [&](ShareBench& b) {
-              const int s = b.p().count() - 1;
-              const uint32_t irq = b.p().read(0, WK_PCU_IRQ_STATUS);
-              ctx.check((irq & WK_PCU_IRQ_SHARE_FLOOR) != 0, "IRQ_STATUS 0x%08x lacks the floor bit", irq);
-              const uint32_t coord = b.p().read(0, share_reg::kCoord);
-              ctx.check((coord & 2) != 0, "SHARE_COORD 0x%08x lacks the mismatch bit", coord);
-              const uint32_t state = b.state(s);
-              ctx.check((state >> 26) & 1, "SOCK_STATE of socket %d lacks the mismatch of its last report", s);
-              b.p().write_ok(0, WK_PCU_IRQ_STATUS, WK_PCU_IRQ_SHARE_FLOOR);
-              b.wait_epochs(2, 2);
-              const uint32_t again = b.p().read(0, WK_PCU_IRQ_STATUS);
-              ctx.check((again & WK_PCU_IRQ_SHARE_FLOOR) == 0, "the floor interrupt was raised again for the same F");
+  // Give the last socket a floor of its own
+  const auto unequal_floor = [](ShareBench& b) {
+    b.floors.assign(static_cast<size_t>(b.p().count()), 0);
+    b.floors.back() = 1200;
+  };
+  run_share_bench(ctx, 2, share_short_timing(), unequal_floor, [&](ShareBench& b) {
+    const int s = b.p().count() - 1;
+    const uint32_t irq = b.p().read(0, WK_PCU_IRQ_STATUS);
+    ctx.check((irq & WK_PCU_IRQ_SHARE_FLOOR) != 0, "IRQ_STATUS 0x%08x lacks the floor bit", irq);
+    const uint32_t coord = b.p().read(0, share_reg::kCoord);
+    ctx.check((coord & 2) != 0, "SHARE_COORD 0x%08x lacks the mismatch bit", coord);
+    const uint32_t state = b.state(s);
+    ctx.check((state >> 26) & 1, "SOCK_STATE of socket %d lacks the mismatch of its last report", s);
+    b.p().write_ok(0, WK_PCU_IRQ_STATUS, WK_PCU_IRQ_SHARE_FLOOR);
+    b.wait_epochs(2, 2);
+    const uint32_t again = b.p().read(0, WK_PCU_IRQ_STATUS);
+    ctx.check((again & WK_PCU_IRQ_SHARE_FLOOR) == 0, "the floor interrupt was raised again for the same F");
 
-              // Lose the socket: the reclaim counts it at its own floor
-              b.p().fabric.cut(s, true, true);
-              ctx.check(b.p().wait_until([&]() { return b.coord->ref.entry(s).state == ShareCoordRef::kOut; },
-                                         (b.timing.loss + b.timing.timeout + 12) * kSharePeriod),
-                        "socket %d not reclaimed", s);
-              b.p().step(10);
-              const uint32_t c = b.p().read(0, share_reg::socket_c(s));
-              ctx.check(c == 1200, "socket %d reclaimed at C %u, expected its reported floor 1200", s, c);
-              b.p().fabric.cut(s, false, false);
-              ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 4) * kSharePeriod), "socket %d did not return", s);
-              b.wait_epochs(1, 2);
-              b.coord->compare_registers(true);
-            });
+    // Lose the socket: the reclaim counts it at its own floor
+    b.p().fabric.cut(s, true, true);
+    ctx.check(wait_coord_state(b, s, ShareCoordRef::kOut, (b.timing.loss + b.timing.timeout + 12) * kSharePeriod),
+              "socket %d not reclaimed", s);
+    b.p().step(10);
+    const uint32_t c = b.p().read(0, share_reg::socket_c(s));
+    ctx.check(c == 1200, "socket %d reclaimed at C %u, expected its reported floor 1200", s, c);
+    b.p().fabric.cut(s, false, false);
+    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 4) * kSharePeriod), "socket %d did not return", s);
+    b.wait_epochs(1, 2);
+    b.coord->compare_registers(true);
+  });
 }
 
 // Counterexample fault-out-answer-hold: an answer held on the link while its socket is reclaimed, then P lowered
 WK_SCENARIO(share_cx_out_answer, "a held answer that arrives after its socket was reclaimed leaves C as it is",
             10000000) {
-  run_bench(ctx, 2, review_timing(), [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 2);
-    b.setup.level[static_cast<size_t>(s)] = 7;
-    set_socket_level(b.p(), s, 7);
+    set_bench_level(b, s, 7);
     b.wait_epochs(1, 0);
 
     // Hold the member's transmitter so that its answer waits in it, and cut the grants
@@ -240,8 +179,8 @@ WK_SCENARIO(share_cx_out_answer, "a held answer that arrives after its socket wa
     b.p().fabric.cut(s, false, true);
     const uint64_t hold = (b.timing.timeout + b.timing.loss + 3 + 6) * kSharePeriod;
     b.p().fabric.hold_ready(s, hold);
-    ctx.check(b.p().wait_until([&]() { return b.coord->ref.entry(s).state == ShareCoordRef::kOut; }, hold),
-              "socket %d not reclaimed while its answer was held", s);
+    ctx.check(wait_coord_state(b, s, ShareCoordRef::kOut, hold), "socket %d not reclaimed while its answer was held",
+              s);
     const uint32_t reclaimed = b.coord->ref.entry(s).committed;
     b.p().write_platform(static_cast<uint64_t>(b.p().count()) * 1000 + 200);
     b.p().wait_until([&]() { return false; }, hold);
@@ -259,11 +198,10 @@ WK_SCENARIO(share_cx_out_answer, "a held answer that arrives after its socket wa
 // across a coordinator restart, with the first probes lost; it must not return the socket to contact
 WK_SCENARIO(share_cx_restart_report, "a report held across the member's fall and a coordinator restart never returns "
                                      "its socket", 16000000) {
-  run_bench(ctx, 2, review_timing(), [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.wait_epochs(1, 2);
-    b.setup.level[static_cast<size_t>(s)] = 7;
-    set_socket_level(b.p(), s, 7);
+    set_bench_level(b, s, 7);
     uint64_t at = 0;
     ctx.check(wait_member_grant(b, s, (b.timing.epoch + 2) * kSharePeriod, &at), "no grant to socket %d", s);
 
@@ -293,20 +231,17 @@ WK_SCENARIO(share_cx_restart_report, "a report held across the member's fall and
     ctx.check((state & 3) == ShareCoordRef::kOut, "SOCK_STATE of socket %d reads state %u after the held report", s,
               state & 3);
     b.p().fabric.cut(s, false, false);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 6) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 6, false);
   });
 }
 
 // Counterexample fault-probe-new-number: an OUT socket probed over several epochs with some probes lost; every
 // probe of the spell carries one number, and the socket returns only on a report that names it
 WK_SCENARIO(share_cx_probe_number, "every probe of one spell out of contact carries one number", 10000000) {
-  run_bench(ctx, 2, review_timing(), [](ShareBench&) {}, [&](ShareBench& b) {
+  run_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     const int s = b.p().count() - 1;
     b.p().fabric.cut(s, true, true);
-    ctx.check(b.p().wait_until([&]() { return b.coord->ref.entry(s).state == ShareCoordRef::kOut; },
-                               (b.timing.loss + b.timing.timeout + 12) * kSharePeriod),
+    ctx.check(wait_coord_state(b, s, ShareCoordRef::kOut, (b.timing.loss + b.timing.timeout + 12) * kSharePeriod),
               "socket %d not reclaimed", s);
     const uint8_t number = b.coord->ref.entry(s).newest;
     const uint64_t probes = b.coord->ref.probes;
@@ -323,8 +258,6 @@ WK_SCENARIO(share_cx_probe_number, "every probe of one spell out of contact carr
     ctx.check(((state >> 4) & 0xF) == number, "SOCK_STATE seq %u during the spell, the spell's number %u",
               (state >> 4) & 0xF, number);
     b.p().fabric.cut(s, false, false);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 6) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 6, false);
   });
 }

@@ -26,6 +26,19 @@ std::string grant_text(const LinkFrame& f) {
   return text;
 }
 
+// Report of socket 0's member as it stands after the edge, with the given H
+LinkFrame member_report(const ShareCoordRef::Edge& in, uint32_t hold) {
+  LinkFrame f;
+  f.type = kFrameReport;
+  f.hold = hold;
+  f.demand = in.member_demand;
+  f.floor_value = in.member_floor;
+  f.weight = in.member_weight;
+  f.ack = in.member_ack;
+  f.seq = in.member_seq;
+  return f;
+}
+
 }  // namespace
 
 void ShareCoordRef::note(uint64_t time, const std::string& text) {
@@ -398,15 +411,7 @@ void ShareCoordRef::check_issue(const Edge& in) {
   }
   if (owed_ && in.time >= owed_from_) {
     // Socket 0's answer came first and freed the budget this issue uses
-    LinkFrame f;
-    f.type = kFrameReport;
-    f.hold = in.member_share;
-    f.demand = in.member_demand;
-    f.floor_value = in.member_floor;
-    f.weight = in.member_weight;
-    f.ack = in.member_ack;
-    f.seq = in.member_seq;
-    take_report(0, f, in);
+    take_report(0, member_report(in, in.member_share), in);
     owed_ = owed_kept_ = false;
   }
   if (e.state == kContact && e.held && e.unanswered == 0 && in.platform > sum()) {
@@ -447,26 +452,10 @@ void ShareCoordRef::edge(const PortSample& s, const Edge& in) {
   const bool port_taken = port_report;
   if (loop_report_due_ && !port_taken) {
     loop_report_due_ = false;
-    LinkFrame f;
-    f.type = kFrameReport;
-    f.hold = in.member_hold;
-    f.demand = in.member_demand;
-    f.floor_value = in.member_floor;
-    f.weight = in.member_weight;
-    f.ack = in.member_ack;
-    f.seq = in.member_seq;
-    take_report(0, f, in);
+    take_report(0, member_report(in, in.member_hold), in);
   }
   if (owed_ && in.time >= owed_from_ + kAnswerWindow) {
-    LinkFrame f;
-    f.type = kFrameReport;
-    f.hold = in.member_share;
-    f.demand = in.member_demand;
-    f.floor_value = in.member_floor;
-    f.weight = in.member_weight;
-    f.ack = in.member_ack;
-    f.seq = in.member_seq;
-    take_report(0, f, in);
+    take_report(0, member_report(in, in.member_share), in);
     owed_ = owed_kept_ = false;
   }
 
