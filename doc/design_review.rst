@@ -628,6 +628,9 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        ``F`` in the first cycle after a reset) and
        ``small.share_reset_one_edge.1`` and ``.2`` (``SHARE_CTRL.ENABLE`` = 1
        and ``S`` = ``F`` at every socket after a reset of one edge).
+       ``small.share_gap_mid_frame.1`` to ``.4`` reset or disable a member
+       and socket 0 after a few beats of a frame, and check the drop
+       counters, the fall to ``F`` and the return against the references.
    * - S-2
      - A retry reused the sequence number. The member applied grant 3
        (300) and its answer was in flight, the member restarted, the
@@ -692,9 +695,10 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        ``sockets2.sockets.3`` two on the ``sockets2`` build (``NUM_SOCKETS``
        = 2), and ``small.share_exact.1`` eight, the ``NUM_SOCKETS`` of the
        small build, each with every ``S`` against the reference fill.
-       ``make lint`` and ``make test`` include the ``sockets2`` build. No
-       test writes ``SHARE_STRAPS``, so a software attempt to change the
-       count is not exercised.
+       ``make lint`` and ``make test`` include the ``sockets2`` build.
+       ``small.share_regs_errors.1`` writes ``SHARE_STRAPS`` with other
+       counts, expects ``PSLVERR`` and an unchanged value, and checks that
+       ``P`` is still judged against the strapped count.
    * - S-6
      - Adaptation in three epochs could not be met: the report's wait, the
        coordinator's epoch, the decrease's round trip and an increase held
@@ -728,8 +732,9 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        raised again for the same ``F``, and that the reclaim sets ``C_1`` to
        1,200. Socket 0's demand stays well below ``P`` less ``C_1``, so the
        platform sum has room and would not show a reclaim at the lower
-       floor. The member's fall to the lower of the two floors is judged
-       only by its reference model.
+       floor. ``small.share_gap_low_floor.1`` gives the member a floor of
+       800 against 1,000, cuts the link, and reads ``S`` and ``H`` at 800
+       (the lower floor) and ``C_1`` at 1,000 after the reclaim.
    * - S-8
      - With the coordinator-to-member direction cut, reports kept the
        socket in contact while its grant was retried for ever, so ``C_1``
@@ -775,8 +780,12 @@ sequence in its subsection "Protocol model".
        transmitter while its socket is reclaimed, lowers ``P``, releases the
        answer, and checks that ``C_1`` keeps the reclaimed value. It does
        not check that the report taken after the release is the held
-       answer. The model's run ``fault-out-answer-hold`` must find the
-       error.
+       answer. ``small.share_review2_out_answer.1`` and ``.2`` do: after the
+       release ``SOCK_REPORT_H``, ``_D`` and ``_F`` read the held answer's
+       values and ``SOCK_STATE`` stays ``OUT`` with ``C_1`` at the reclaimed
+       value. At the top level the held answer always names a number older
+       than the probe's, so it arrives as a report that answers nothing. The
+       model's run ``fault-out-answer-hold`` must find the error.
    * - S-10
      - After a coordinator restart, a member's report naming a grant from
        before its fall answered a new raise, and ``C_0`` fell to 1 with the
@@ -790,9 +799,12 @@ sequence in its subsection "Protocol model".
        fall across a coordinator restart and checks that it leaves the
        socket out, but it does not arrange for that report to name the new
        probe's number, so it reproduces the case only if the numbers happen
-       to match. No top-level test has a raise in flight when such a report
-       arrives. The model's run ``fault-fall-keeps-ack`` must find the
-       error.
+       to match. ``small.share_review2_restart_report.1`` arranges it: the
+       held report names probe 1, the reclaimed socket's probe number, and
+       must leave the socket ``OUT``. At the top level a report from before
+       the fall can only be the first one after the reclaim, so the step
+       with a raise in flight uses a report sent after the probe. The
+       model's run ``fault-fall-keeps-ack`` must find the error.
    * - S-11
      - A report sent before a member's fall returned its socket to contact
        while the member lagged, and after a raise and a retry a lagging
@@ -804,9 +816,12 @@ sequence in its subsection "Protocol model".
        ``small.share_audit_first_report.1``, in which an answer to grant 1
        held across its member's fall and a coordinator restart is the
        first report after the reclaim, names the new probe number, and must
-       leave ``SOCK_STATE`` at ``OUT``. The rest of the sequence needs eight
-       probes lost in a row with 4-bit numbers, which no top-level test
-       runs.
+       leave ``SOCK_STATE`` at ``OUT``. ``small.share_gap_probe_spell.1``
+       loses nine probes in a row and checks that the number stays the
+       spell's first and that the held report leaves the socket out. The
+       rest of the model's sequence (a raise and its retry crossing a
+       lagging report) cannot occur once every probe of a spell carries one
+       number, so no top-level test runs it.
    * - S-12
      - Probe numbers advanced while a socket was out of contact, so a
        report of an old probe answered a new one after the numbers wrapped.
