@@ -592,6 +592,42 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
      - Each report in a quiet time in ``SOCK_STATE`` and ``SOCK_REPORT_H``
    * - ``share_random`` (seed 3)
      - 8% loss and bit errors on every path from the start
+   * - ``share_regs_errors``
+     - Every write of the sharing region that the specification refuses
+       (locked settings while enabled, time fields of 0, ``P`` below the
+       socket count times ``F``, ``ENABLE`` with a strap error, any write of
+       ``SHARE_STRAPS``) and its allowed neighbour, with ``PSLVERR`` and the
+       value read back checked against the register rules and the model, at
+       socket 0 of 1 and 8 and socket 3 of 8 (``share_regs_errors.txt``)
+   * - ``share_gap_mid_frame``
+     - A member reset, a socket 0 reset and a disable at each end after a
+       few beats of a frame: the short-frame and destination counters, the
+       frame held over a disable, the fall to ``F`` and the return
+       (``share_gap.txt``, seeds 1 to 4)
+   * - ``share_gap_low_floor``
+     - A member floor of 800 under the coordinator's 1,000: the mismatch
+       interrupt, ``S`` and ``H`` at 800 after a cut, and the reclaim at
+       1,000 (design review S-7)
+   * - ``share_gap_probe_spell``
+     - Nine probes lost in a row: the spell keeps its first number, and the
+       held report leaves the socket out (design review S-11)
+   * - ``share_review2_eight_unanswered``
+     - A socket leaves contact at its eighth unanswered grant, before the
+       loss time, with its answers lost (seed 1) or its grants cut (seed 2)
+       (design review S-8, ``share_review2.txt``)
+   * - ``share_review2_out_answer``
+     - The report taken after a held answer's release is that answer, read
+       in ``SOCK_REPORT_*``, and the socket stays out (design review S-9)
+   * - ``share_review2_restart_report``
+     - A held report from before the member's fall names the restarted
+       coordinator's probe number and leaves the socket out, then a report
+       arrives with a raise in flight (design review S-10)
+   * - ``share_droop``
+     - The five-cycle bound at two and three sockets while grants, reports
+       and probes move, with crossings aimed at frame beats, at the edges
+       that take a frame or apply a grant, and at the pass after a new share;
+       seed 2 adds loss, bit errors, gaps and back-pressure
+       (``share_droop.txt``)
 
 Unit testbenches
 ----------------
