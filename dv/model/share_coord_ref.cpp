@@ -306,7 +306,7 @@ uint32_t ShareCoordRef::raise_value(int s, const Edge& in) {
   return e.committed;
 }
 
-void ShareCoordRef::issue(int s, uint32_t value, bool probe, const Edge& in) {
+LinkFrame ShareCoordRef::count_grant(int s, uint32_t value, bool probe, const Edge& in) {
   Entry& e = table_[static_cast<size_t>(s)];
   LinkFrame g;
   g.type = kFrameGrant;
@@ -328,6 +328,12 @@ void ShareCoordRef::issue(int s, uint32_t value, bool probe, const Edge& in) {
     e.newest_wait = true;
     e.newest_known = false;
   }
+  return g;
+}
+
+void ShareCoordRef::issue(int s, uint32_t value, bool probe, const Edge& in) {
+  Entry& e = table_[static_cast<size_t>(s)];
+  const LinkFrame g = count_grant(s, value, probe, in);
 
   // Compare the design's issue with the grant of the rules
   const LinkFrame& d = in.issued;
@@ -345,6 +351,60 @@ void ShareCoordRef::issue(int s, uint32_t value, bool probe, const Edge& in) {
     e.loop = g;
   } else {
     e.slot = g;
+  }
+}
+
+// The eighth unanswered grant is counted and never sent, and its socket leaves at the same edge
+void ShareCoordRef::eighth(int s, uint32_t value, const Edge& in) {
+  const LinkFrame g = count_grant(s, value, false, in);
+  if (trace)
+    std::printf("  coord %llu: eighth unanswered %s counted, not sent\n", static_cast<unsigned long long>(in.time),
+                grant_text(g).c_str());
+  leave(s, in.time);
+}
+
+// Grants of the rules to a socket with seven unanswered, by its retry timer or by its turn in the epoch's issue.
+// No issue shows at the port for them, so the design's leave pulse gives the edge when it falls within the slack
+// allowed for a retry, or within the 1,000 cycles of the epoch's targets and the arbitration after them.
+void ShareCoordRef::eighth_due(const Edge& in) {
+  for (int k = 0; k < count_; ++k) {
+    Entry& e = table_[static_cast<size_t>(k)];
+    if (e.state != kContact || e.unanswered != kAckLimit - 1) continue;
+    const bool seen = left_seen_ & (1u << k);
+    const uint64_t retry_at = e.newest_sent + static_cast<uint64_t>(in.retry) * kPeriod;
+    const bool retry_open = e.newest_known && in.time + kEdgeSlack >= retry_at;
+    const bool retry_late = e.newest_known && in.time > retry_at + kOpSlack + 1000;
+    const bool planned = next_planned(in) == k;
+    const uint64_t turn_end = epoch_edge_ + 1000 + kOpSlack + static_cast<uint64_t>(count_);
+    const bool planned_late = planned && in.time > turn_end;
+
+    // Take the epoch's turn once the targets are in, and a retry before them
+    if (seen && planned && (registered_ || !retry_open) && !planned_late) {
+      register_targets();
+      plan_[plan_next_].done = true;
+      eighth(k, raise_value(k, in), in);
+      continue;
+    }
+    if (seen && retry_open && !retry_late) {
+      ++retries;
+      eighth(k, e.newest_value, in);
+      continue;
+    }
+
+    // Socket 0's answer is taken by the end of its window, so a missing leave is judged only after that
+    if (k == 0 && owed_) continue;
+    if (planned_late) {
+      note(in.time, "socket " + std::to_string(k) + " did not leave contact at its eighth unanswered grant, due by "
+                        "its turn in the epoch's issue by " + std::to_string(turn_end));
+      register_targets();
+      plan_[plan_next_].done = true;
+      eighth(k, raise_value(k, in), in);
+    } else if (retry_late) {
+      note(in.time, "socket " + std::to_string(k) + " did not leave contact at its eighth unanswered grant, the "
+                        "retry of seq " + std::to_string(e.newest) + " due at " + std::to_string(retry_at));
+      ++retries;
+      eighth(k, e.newest_value, in);
+    }
   }
 }
 
@@ -525,6 +585,7 @@ void ShareCoordRef::edge(const PortSample& s, const Edge& in) {
   // Issue at this edge, then the retries that are overdue; the targets are registered within 1,000 cycles
   if (in.issue) check_issue(in);
   if (!registered_ && in.time >= epoch_edge_ + 1000) register_targets();
+  eighth_due(in);
   for (int k = 0; k < count_; ++k) {
     Entry& e = table_[static_cast<size_t>(k)];
     // Socket 0's answer is taken by the end of its window, so a missing retry is judged only after that

@@ -113,7 +113,10 @@ class ShareCoordRef {
   void check_issue(const Edge& in);
   void register_targets();
   int next_planned(const Edge& in);
+  LinkFrame count_grant(int s, uint32_t value, bool probe, const Edge& in);
   void issue(int s, uint32_t value, bool probe, const Edge& in);
+  void eighth(int s, uint32_t value, const Edge& in);
+  void eighth_due(const Edge& in);
   uint32_t raise_value(int s, const Edge& in);
 
   std::array<Entry, 16> table_{};
