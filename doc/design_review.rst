@@ -752,10 +752,14 @@ with two small scripts, at ``P`` = 400, ``F`` = 100, a control period of
        contact-loss figure, the events and interrupts, and the return to
        contact within four epochs of the heal. ``small.share_cuts.1`` runs
        the three cuts in turn with the
-       coordinator reference and the return after each heal. In every run
-       the socket leaves contact at its loss time, because no test sets the
-       retry time short enough for eight unanswered grants to come first,
-       so that rule is not exercised.
+       coordinator reference and the return after each heal. In those runs
+       the socket leaves contact at its loss time.
+       ``small.share_review2_eight_unanswered.1`` (answers lost) and ``.2``
+       (grants cut) set the loss time long and the retry time short, so the
+       socket leaves at its eighth unanswered grant, which is counted but
+       not sent, well before the loss time. They check the edge of the
+       leave, ``SOCK_STATE`` (8 unanswered, newest number 10), that no
+       grant frame follows, the reclaim's probe number and the return.
 
 The protocol model (``make model``) found four more cases in the rules as
 first written, each with a member's report that the link held while the
