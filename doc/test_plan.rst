@@ -395,8 +395,9 @@ specification treats as a strap error with sharing disabled.
 ``dv/tests/measure/list.txt``. They are ``share_adapt`` at 10% loss and at
 eight sockets, ``share_contact`` and ``share_exact`` at eight sockets,
 ``share_random`` at three and eight sockets and on the ``sockets2`` build,
-and ``share_counts`` and ``share_coord_epochs`` at eight sockets with the
-coordinator reference.
+``share_counts`` and ``share_coord_epochs`` at eight sockets with the
+coordinator reference, ``share_report_regs`` at eight sockets and
+``share_retry_loopback`` at three.
 
 The figures of the architecture were measured by these runs, each on its own
 from ``wk_sim`` of the small build (``make test`` runs the same lines), with
@@ -556,8 +557,8 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
      - ``SHARE_RETRY`` at 1 and a held increase to socket 0 issued in the
        first cycles of its allocation pass, so that the loopback answer comes
        after the retry time; the retry under a new number, the unanswered
-       count and the shares against the reference, at two and three sockets
-       (``share_retry.txt``)
+       count and the shares against the reference, at two sockets, and at
+       three in ``make measure`` (``share_retry.txt``)
    * - ``share_reset_one_edge``
      - A reset of one edge after the settings were written away from their
        reset values, and as the first reset from the random initial state;
@@ -576,8 +577,8 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
      - ``SOCK_REPORT_H``, ``SOCK_REPORT_D``, ``SOCK_REPORT_F`` and the report
        fields of ``SOCK_STATE`` of every socket against the last report that
        the coordinator reference took, over demand changes and with one
-       socket's floor unequal, at three sockets and at eight
-       (``share_regs.txt``)
+       socket's floor unequal, at three sockets, and at eight in ``make
+       measure`` (``share_regs.txt``)
    * - ``share_audit_s2_crossing``
      - Design review S-2 as the review gives it: an answer crosses its
        retry, and the member restarts while the retry waits in socket 0's
