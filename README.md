@@ -172,8 +172,9 @@ build unless the row names another. The RTL commits after 5059c3f change
 only the sharing coordinator, the sharing register region, the wiring of
 the coordinator's start through the register file, wk_share and the top
 level, and three assertions of the telemetry and resonance units. The rows of `make measure` were run for release 1.2 on
-commit c0503b1 and were not run again for release 1.3, except
-`small.share_adapt.11`. The rows of synthesis, layout, equivalence and the
+commit c0503b1 and were not run again for release 1.3, except its sharing
+runs, which were run on the final RTL with the runner of `make measure`,
+without coverage counts, on a machine loaded by other runs (all ten pass). The rows of synthesis, layout, equivalence and the
 gate-level test are from the final RTL unless the row names another
 commit.
 
@@ -206,8 +207,11 @@ commit.
 | Shares against the weighted max-min reference, links up and demands held | equal from the second epoch after a change (architecture, Budget sharing between sockets) | 8 of 8 shares equal in the second and third epochs after the start at eight sockets, 4 of 4 after each of two demand changes | `make test` (`small.share_exact.1`, `.2`) |
 | Adaptation after a demand step at one socket, default epoch, no loss, latency up to a period | every share at its new value within three epochs (architecture, Budget sharing between sockets) | within 1.82 epochs | `make test` (`small.share_adapt.1`) |
 | The same at 10% loss | reported, no figure | within 1.85 epochs over four steps at two sockets | `make measure` (`small.share_adapt.11`) |
+| The same at eight sockets, a step at each socket in turn | every share at its new value within three epochs (architecture, Budget sharing between sockets) | within 1.22 to 2.23 epochs over eight steps | `make measure` (`small.share_adapt.12`) |
+| Shares against the weighted max-min reference at eight sockets, four demand changes | equal from the second epoch after a change (architecture, Budget sharing between sockets) | 8 of 8 equal in the second and third epochs after each change | `make measure` (`small.share_exact.11`) |
+| Long random runs with loss, bit errors, cuts, resets, disables and demand steps | the sum of the grants within `P` at every edge | no violation over 3.76 and 3.73 million cycles at eight sockets (up to 10% loss in `.12`), 1.23 million at three and 2.45 million at two sockets of the default size; the highest sum equal to `P` in each | `make measure` (`small.share_random.11`, `.12`, `.14`, `sockets2.share_random.13`) |
 | Member with no grant | `S` at its floor at its contact timeout, `H` at its floor after the next pass (architecture, Budget sharing between sockets) | `S` at `F` 16 periods after the last grant (the timeout), `H` at `F` 1.0 period later | `make test` (`small.share_contact.1`, `.2`) |
-| A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut | `make test` (`small.share_contact.1` to `.3`) |
+| A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut; 36.17 at eight sockets (`make measure`, `small.share_contact.11`) | `make test` (`small.share_contact.1` to `.3`) |
 | Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at two sockets and 3,000 at eight | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
 | Unit and top-level tests | all pass | 405 tests: 403 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,146 s | `make test` |
@@ -495,6 +499,37 @@ or hang.
   The report fields `H` and `D` are judged over a window of three cycles
   around the frame's start, and the member's fall by polling every 500
   cycles, not at the exact edge.
+- The coordinator reference takes the edges of the coordinator's issues
+  from the design's issue port and checks each issued grant against its
+  rules, a missing retry after its slack of about 1,000 cycles, and a leave
+  at the eighth unanswered grant within the same slack. It does nothing at
+  the edge that clears `ENABLE`, where the specification has the
+  coordinator act once more, and `SHARE_HELD_P` is compared only at quiet
+  points, so a difference of one edge in it would pass. `share_random` runs
+  without the coordinator reference, on the platform checker and the
+  members' references.
+- The member reference ignores the number field of `SHARE_MEMBER` while its
+  applied bit is 0 and never compares bit 9 (a report waits).
+- `share_s4_fall_after_pass` logs the phase of the pass at which its grant
+  lands but does not check it, and seed 1 lands at phase 0, not the
+  intended 2. `share_audit_s4_last_grant` checks that case.
+- At the top level a held answer released after its socket's reclaim always
+  names a number older than the probe's, so `share_review2_out_answer`
+  shows it taken as a report that answers nothing, and a design without
+  the fix of S-9 could pass it. Likewise a report from before a member's
+  fall can only be the first one after the reclaim, so the step of
+  `share_review2_restart_report` with a raise in flight uses a report sent
+  after the probe.
+- `share_droop` runs the five-cycle bound with frames on the link at one
+  site, with DVFS off, so no crossing falls in a voltage ramp with sharing
+  on. Some of the edges it aims at (a grant applied, new core grants) are
+  taken from the reference model.
+- `share_regs_errors` runs at the small build only, with full strobes, and
+  writes none of the read-only registers of the sharing region other than
+  `SHARE_STRAPS`.
+- Sharing tests built without coverage counts print that the other
+  sockets' counts could not be merged, because the runner always names a
+  coverage file. The tests are not affected.
 - The platform checker holds the sockets to the earlier `P` after a
   lowering until `SHARE_HELD_P` reads the new one, so a release that comes
   too early shows only if the grants then exceed the new `P`. The end of
