@@ -629,6 +629,15 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
        that take a frame or apply a grant, and at the pass after a new share;
        seed 2 adds loss, bit errors, gaps and back-pressure
        (``share_droop.txt``)
+   * - ``share_tx``
+     - Transmit ready held low in the middle of frames at socket 0 and at a
+       member, for one cycle and for long spells, with every frame taken
+       whole; two report requests merged into one waiting report; and a
+       grant issued after a weight change replacing the grant that waits in
+       the member's slot while socket 0's transmitter is held, so that only
+       the newer grant is sent, with its number (``share_tx.txt``). With two
+       sockets the rule that a replaced grant keeps its place in the queue
+       cannot be seen
 
 Unit testbenches
 ----------------
