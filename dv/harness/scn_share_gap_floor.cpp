@@ -2,7 +2,7 @@
 #include <cstdio>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
@@ -11,13 +11,10 @@ using namespace wk;
 constexpr uint32_t kCoordinatorFloor = 1000;
 constexpr uint32_t kMemberFloor = 800;
 
-ShareTiming floor_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
+// Set the member's floor below the coordinator's
+void low_member_floor(ShareBench& b) {
+  b.floors.assign(static_cast<size_t>(b.p().count()), 0);
+  b.floors.back() = kMemberFloor;
 }
 
 }  // namespace
@@ -25,13 +22,9 @@ ShareTiming floor_timing() {
 WK_SCENARIO(share_gap_low_floor, "a member floor below the coordinator's: mismatch, fall to its own F, reclaim at "
                                  "the coordinator's F",
             10000000) {
-  ShareBench b(ctx, 2, floor_timing());
-  try {
+  run_share_bench(ctx, 2, share_short_timing(), low_member_floor, [&](ShareBench& b) {
     Platform& p = b.p();
     const int m = p.count() - 1;
-    b.floors.assign(static_cast<size_t>(p.count()), 0);
-    b.floors.back() = kMemberFloor;
-    if (!b.start()) ctx.fail("not every socket reached contact");
     b.wait_epochs(1, 2);
 
     // Check the mismatch at socket 0
@@ -39,14 +32,13 @@ WK_SCENARIO(share_gap_low_floor, "a member floor below the coordinator's: mismat
     ctx.check((irq & WK_PCU_IRQ_SHARE_FLOOR) != 0, "IRQ_STATUS 0x%08x lacks the floor bit", irq);
     const uint32_t coord = p.read(0, share_reg::kCoord);
     ctx.check((coord & 2) != 0, "SHARE_COORD 0x%08x lacks the mismatch bit", coord);
-    const uint32_t state = b.state(m);
-    ctx.check(((state >> 26) & 1) != 0, "SOCK_STATE(%d) 0x%08x lacks the mismatch of its last report", m, state);
+    const SockState state = read_sock_state(b, m);
+    ctx.check(state.mismatch(), "SOCK_STATE(%d) 0x%08x lacks the mismatch of its last report", m, state.word);
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference with a low member floor");
 
     // Cut both ways; S falls to the lower floor at the timeout, and H after the next pass
     p.fabric.cut(m, true, true);
-    ctx.check(p.wait_until([&]() { return p.socket(m).model.share().state() == ShareRef::kLost; },
-                           (b.timing.timeout + 2) * kSharePeriod),
+    ctx.check(wait_member_state(b, m, ShareRef::kLost, (b.timing.timeout + 2) * kSharePeriod),
               "socket %d did not fall", m);
     p.step(10);
     const uint32_t share = p.read(m, share_reg::kShare) & kShareMax;
@@ -58,8 +50,7 @@ WK_SCENARIO(share_gap_low_floor, "a member floor below the coordinator's: mismat
               kMemberFloor);
 
     // Check the reclaim at the higher floor
-    ctx.check(p.wait_until([&]() { return b.coord->ref.entry(m).state == ShareCoordRef::kOut; },
-                           (b.timing.loss + b.timing.timeout + 12) * kSharePeriod),
+    ctx.check(wait_coord_state(b, m, ShareCoordRef::kOut, (b.timing.loss + b.timing.timeout + 12) * kSharePeriod),
               "socket %d not reclaimed", m);
     p.step(10);
     const uint32_t committed = p.read(0, share_reg::socket_c(m)) & kShareMax;
@@ -73,9 +64,5 @@ WK_SCENARIO(share_gap_low_floor, "a member floor below the coordinator's: mismat
     b.wait_epochs(2, 2);
     b.coord->compare_registers(true);
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference after the return");
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

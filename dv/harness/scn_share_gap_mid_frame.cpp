@@ -3,20 +3,11 @@
 #include <string>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
 using namespace wk;
-
-ShareTiming mid_frame_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
-}
 
 // Read the link counters of one socket
 struct LinkCounts {
@@ -158,8 +149,7 @@ void coordinator_reset(Context& ctx, ShareBench& b) {
             after.rx - before.rx, after.crc - before.crc);
 
   // Wait for the member to fall while socket 0 waits out its start quiet time
-  ctx.check(p.wait_until([&]() { return p.socket(m).model.share().state() == ShareRef::kLost; },
-                         (b.timing.timeout + 2) * kSharePeriod),
+  ctx.check(wait_member_state(b, m, ShareRef::kLost, (b.timing.timeout + 2) * kSharePeriod),
             "socket %d did not fall after the reset of socket 0", m);
   p.step(kSharePeriod + 1000);
   const uint32_t hold = p.read(m, share_reg::kHold) & kShareMax;
@@ -240,8 +230,7 @@ void coordinator_disable(Context& ctx, ShareBench& b) {
 
   // Wait for the member to fall, with nothing sent meanwhile
   const uint64_t taken = p.fabric.down(m).taken;
-  ctx.check(p.wait_until([&]() { return p.socket(m).model.share().state() == ShareRef::kLost; },
-                         (b.timing.timeout + 2) * kSharePeriod),
+  ctx.check(wait_member_state(b, m, ShareRef::kLost, (b.timing.timeout + 2) * kSharePeriod),
             "socket %d did not fall with socket 0 disabled", m);
   p.step(kSharePeriod);
   ctx.check(p.fabric.down(m).taken == taken, "socket 0 sent %llu frames while disabled",
@@ -306,10 +295,8 @@ void member_disable_receiving(Context& ctx, ShareBench& b) {
 WK_SCENARIO(share_gap_mid_frame, "a reset or a disable of a socket in the middle of a frame it sends or receives",
             12000000) {
   const std::string part = ctx.opt.get("part", "member_reset");
-  ShareBench bench(ctx, 2, mid_frame_timing());
-  try {
-    bench.p().fabric.keep_log = true;
-    if (!bench.start()) ctx.fail("not every socket reached contact");
+  const auto keep_log = [](ShareBench& bench) { bench.p().fabric.keep_log = true; };
+  run_share_bench(ctx, 2, share_short_timing(), keep_log, [&](ShareBench& bench) {
     bench.wait_epochs(part == "coordinator_reset" ? 2 : 1, 1);
     if (part == "member_reset") {
       member_reset(ctx, bench);
@@ -324,9 +311,5 @@ WK_SCENARIO(share_gap_mid_frame, "a reset or a disable of a socket in the middle
       ctx.fail("unknown part %s (member_reset, coordinator_reset, member_disable or coordinator_disable)",
                part.c_str());
     }
-  } catch (const Abort&) {
-    bench.finish();
-    throw;
-  }
-  bench.finish();
+  });
 }

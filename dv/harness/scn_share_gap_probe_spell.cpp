@@ -2,7 +2,7 @@
 #include <cstdio>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
@@ -12,32 +12,9 @@ constexpr int kLostProbes = 9;
 
 // The contact timeout outlasts the lost probes, so the member keeps the probe it applied throughout
 ShareTiming spell_timing() {
-  ShareTiming t;
-  t.epoch = 4;
+  ShareTiming t = share_short_timing();
   t.timeout = 50;
-  t.retry = 4;
-  t.loss = 6;
   return t;
-}
-
-// Read the state and report fields of SOCK_STATE at socket 0
-struct SocketView {
-  uint32_t state = 0;
-  uint32_t newest = 0;
-  uint32_t report_seq = 0;
-  bool report_ack = false;
-  bool seen = false;
-};
-
-SocketView socket_view(ShareBench& b, int s) {
-  const uint32_t word = b.state(s);
-  SocketView v;
-  v.state = word & 3;
-  v.newest = (word >> 4) & 0xF;
-  v.report_seq = (word >> 20) & 0xF;
-  v.report_ack = ((word >> 24) & 1) != 0;
-  v.seen = ((word >> 25) & 1) != 0;
-  return v;
 }
 
 }  // namespace
@@ -47,8 +24,7 @@ SocketView socket_view(ShareBench& b, int s) {
 WK_SCENARIO(share_gap_probe_spell, "more than eight probes of one spell lost while the member holds the first; the "
                                    "held report does not return the socket and the next one does",
             8000000) {
-  ShareBench b(ctx, 2, spell_timing());
-  try {
+  with_share_bench(ctx, 2, spell_timing(), [&](ShareBench& b) {
     Platform& p = b.p();
     const int m = 1;
     const ShareCoordRef::Entry& entry = b.coord->ref.entry(m);
@@ -66,10 +42,8 @@ WK_SCENARIO(share_gap_probe_spell, "more than eight probes of one spell lost whi
 
     // Let one probe through with the reports cut
     p.fabric.cut(m, true, false);
-    const uint64_t taken = p.socket(m).model.share().grants_taken();
-    ctx.check(p.wait_until([&]() { return p.socket(m).model.share().grants_taken() != taken; },
-                           (b.timing.epoch + 2) * kSharePeriod),
-              "the first probe did not reach socket %d", m);
+    ctx.check(wait_member_grant(b, m, (b.timing.epoch + 2) * kSharePeriod), "the first probe did not reach socket %d",
+              m);
     const uint32_t member = p.read(m, share_reg::kMember);
     ctx.check((member & 3) == 1 && ((member >> 8) & 1) == 1 && ((member >> 4) & 0xF) == number,
               "socket %d after the probe: SHARE_MEMBER 0x%08x, expected contact with probe %u applied", m, member,
@@ -87,21 +61,21 @@ WK_SCENARIO(share_gap_probe_spell, "more than eight probes of one spell lost whi
     ctx.info("%llu probes lost; the member's frame held since %.1f periods",
              static_cast<unsigned long long>(b.coord->ref.probes - probes),
              static_cast<double>(p.cycle() - held_from) / kSharePeriod);
-    SocketView v = socket_view(b, m);
-    ctx.check(v.state == ShareCoordRef::kOut && v.newest == number && !v.seen,
-              "socket %d during the spell: state %u newest %u seen %d, expected out, %u, no report", m, v.state,
-              v.newest, v.seen, number);
+    SockState v = read_sock_state(b, m);
+    ctx.check(v.contact() == ShareCoordRef::kOut && v.newest() == number && !v.seen(),
+              "socket %d during the spell: state %u newest %u seen %d, expected out, %u, no report", m, v.contact(),
+              v.newest(), v.seen(), number);
     ctx.check(p.socket(m).model.share().state() == ShareRef::kContact, "socket %d fell during the spell", m);
 
     // Space the frames into socket 0 by 300 cycles, so that each report is read before the next arrives
     p.fabric.set_gaps(300, 0.0);
     ctx.check(p.wait_until([&]() { return entry.seen; }, hold + kSharePeriod), "the held report never arrived");
     p.step(2);
-    v = socket_view(b, m);
-    ctx.info("first report after the reclaim: seq %u ack %d, state %u", v.report_seq, v.report_ack, v.state);
-    ctx.check(v.report_ack && v.report_seq == number, "the first report shows ack %d seq %u, not probe %u",
-              v.report_ack, v.report_seq, number);
-    ctx.check(v.state == ShareCoordRef::kOut, "the first report after the reclaim returned socket %d", m);
+    v = read_sock_state(b, m);
+    ctx.info("first report after the reclaim: seq %u ack %d, state %u", v.report_seq(), v.report_ack(), v.contact());
+    ctx.check(v.report_ack() && v.report_seq() == number, "the first report shows ack %d seq %u, not probe %u",
+              v.report_ack(), v.report_seq(), number);
+    ctx.check(v.contact() == ShareCoordRef::kOut, "the first report after the reclaim returned socket %d", m);
     const uint32_t c_first = p.read(0, share_reg::socket_c(m)) & kShareMax;
     ctx.check(c_first == floor_c, "socket %d: C %u after the first report, expected %u", m, c_first, floor_c);
 
@@ -109,10 +83,10 @@ WK_SCENARIO(share_gap_probe_spell, "more than eight probes of one spell lost whi
     ctx.check(b.wait_contact(m, 2 * b.timing.epoch * kSharePeriod), "socket %d did not return on its next report",
               m);
     p.step(2);
-    v = socket_view(b, m);
-    ctx.check(v.state == ShareCoordRef::kContact && v.report_ack && v.report_seq == number,
-              "socket %d: state %u, last report ack %d seq %u, expected contact on a report of probe %u", m, v.state,
-              v.report_ack, v.report_seq, number);
+    v = read_sock_state(b, m);
+    ctx.check(v.contact() == ShareCoordRef::kContact && v.report_ack() && v.report_seq() == number,
+              "socket %d: state %u, last report ack %d seq %u, expected contact on a report of probe %u", m,
+              v.contact(), v.report_ack(), v.report_seq(), number);
     const uint32_t c_back = p.read(0, share_reg::socket_c(m)) & kShareMax;
     ctx.check(c_back == floor_c, "socket %d returned with C %u, expected %u as it was", m, c_back, floor_c);
     b.coord->compare_registers(false);
@@ -123,9 +97,5 @@ WK_SCENARIO(share_gap_probe_spell, "more than eight probes of one spell lost whi
     b.wait_epochs(2, 2);
     b.coord->compare_registers(true);
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference after the return");
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

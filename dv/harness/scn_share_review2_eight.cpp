@@ -5,7 +5,7 @@
 #include <vector>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
@@ -17,9 +17,7 @@ constexpr uint8_t kUnansweredLimit = 8;
 // The loss time is set far beyond eight grants, so that only the count can end the contact. A retry of two
 // periods is still longer than the round trip at the fabric's latency of at most 400 cycles.
 ShareTiming eight_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
+  ShareTiming t = share_short_timing();
   t.retry = 2;
   t.loss = 40;
   return t;
@@ -121,8 +119,7 @@ WK_SCENARIO(share_review2_eight_unanswered, "a socket leaves contact at its eigh
   const std::string lost = ctx.opt.get("lost", "answers");
   if (lost != "answers" && lost != "grants") ctx.fail("--opt lost=%s: expected answers or grants", lost.c_str());
   const bool answers = lost == "answers";
-  ShareBench b(ctx, 2, eight_timing());
-  try {
+  with_share_bench(ctx, 2, eight_timing(), [&](ShareBench& b) {
     Platform& p = b.p();
     const int s = p.count() - 1;
     AnswerFilter filter(p, s);
@@ -183,11 +180,11 @@ WK_SCENARIO(share_review2_eight_unanswered, "a socket leaves contact at its eigh
     uint32_t highest = 0;
     while (!leave.left && p.cycle() < limit) {
       p.step(kSharePeriod);
-      const uint32_t state = p.read(0, share_reg::socket_state(s));
-      const uint32_t count = (state >> 8) & 0xF;
-      if ((state & 3) != ShareCoordRef::kContact) break;
+      const SockState state = read_sock_state(b, s);
+      const uint32_t count = state.unanswered();
+      if (state.contact() != ShareCoordRef::kContact) break;
       ctx.info("  period %llu: SOCK_STATE unanswered %u, newest seq %u",
-               static_cast<unsigned long long>(share_time(p) / kSharePeriod), count, (state >> 4) & 0xF);
+               static_cast<unsigned long long>(share_time(p) / kSharePeriod), count, state.newest());
       ctx.check(count >= highest, "socket %d: unanswered count fell from %u to %u without an answer", s, highest,
                 count);
       ctx.check(count < kUnansweredLimit, "socket %d in contact with %u unanswered grants", s, count);
@@ -240,14 +237,14 @@ WK_SCENARIO(share_review2_eight_unanswered, "a socket leaves contact at its eigh
     // Read the quiet state, the count and the newest number
     p.step(50);
     const uint64_t down_taken = p.fabric.down(s).taken;
-    const uint32_t quiet = p.read(0, share_reg::socket_state(s));
-    ctx.check((quiet & 3) == ShareCoordRef::kQuiet, "SOCK_STATE of socket %d reads state %u after the leave", s,
-              quiet & 3);
-    ctx.check(((quiet >> 8) & 0xF) == kUnansweredLimit, "SOCK_STATE of socket %d reads %u unanswered in the quiet "
-              "time, expected %u", s, (quiet >> 8) & 0xF, kUnansweredLimit);
+    const SockState quiet = read_sock_state(b, s);
+    ctx.check(quiet.contact() == ShareCoordRef::kQuiet, "SOCK_STATE of socket %d reads state %u after the leave", s,
+              quiet.contact());
+    ctx.check(quiet.unanswered() == kUnansweredLimit, "SOCK_STATE of socket %d reads %u unanswered in the quiet "
+              "time, expected %u", s, quiet.unanswered(), kUnansweredLimit);
     const uint32_t eighth = (leave.newest + 1u) & 0xF;
-    ctx.check(((quiet >> 4) & 0xF) == eighth, "SOCK_STATE of socket %d names seq %u in the quiet time, expected the "
-              "eighth grant's %u", s, (quiet >> 4) & 0xF, eighth);
+    ctx.check(quiet.newest() == eighth, "SOCK_STATE of socket %d names seq %u in the quiet time, expected the "
+              "eighth grant's %u", s, quiet.newest(), eighth);
     const uint32_t irq = p.read(0, WK_PCU_IRQ_STATUS);
     ctx.check((irq & WK_PCU_IRQ_SHARE_CONTACT) != 0, "IRQ_STATUS 0x%08x lacks the contact bit after the leave", irq);
 
@@ -270,10 +267,11 @@ WK_SCENARIO(share_review2_eight_unanswered, "a socket leaves contact at its eigh
     p.step(10);
     const uint32_t c = p.read(0, share_reg::socket_c(s));
     ctx.check(c == kFloor, "socket %d reclaimed at C %u, expected F %u", s, c, kFloor);
-    const uint32_t out = p.read(0, share_reg::socket_state(s));
+    const SockState out = read_sock_state(b, s);
     const uint32_t probe = (eighth + 1u) & 0xF;
-    ctx.check((out & 3) == ShareCoordRef::kOut && ((out >> 4) & 0xF) == probe,
-              "SOCK_STATE 0x%08x of socket %d after the reclaim, expected OUT with probe number %u", out, s, probe);
+    ctx.check(out.contact() == ShareCoordRef::kOut && out.newest() == probe,
+              "SOCK_STATE 0x%08x of socket %d after the reclaim, expected OUT with probe number %u", out.word, s,
+              probe);
     b.coord->compare_registers(false);
 
     // Compare the next epoch's targets, which lend the excess
@@ -287,7 +285,7 @@ WK_SCENARIO(share_review2_eight_unanswered, "a socket leaves contact at its eigh
     bool returned = false;
     while (!returned && p.cycle() < heal + (3 * b.timing.epoch + 6) * kSharePeriod) {
       p.step(kSharePeriod / 4);
-      returned = (p.read(0, share_reg::socket_state(s)) & 3) == ShareCoordRef::kContact;
+      returned = read_sock_state(b, s).contact() == ShareCoordRef::kContact;
     }
     ctx.check(returned, "SOCK_STATE of socket %d shows no return within three epochs and six periods", s);
     ctx.check(entry.state == ShareCoordRef::kContact, "the coordinator reference has socket %d in state %u after "
@@ -297,9 +295,5 @@ WK_SCENARIO(share_review2_eight_unanswered, "a socket leaves contact at its eigh
     b.wait_epochs(2, 2);
     b.coord->compare_registers(true);
     ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

@@ -4,22 +4,13 @@
 #include <vector>
 
 #include "scenario_util.h"
-#include "share_corner_util.h"
+#include "share_util.h"
 
 namespace {
 
 using namespace wk;
 
 constexpr uint32_t kFloor = 1000;
-
-ShareTiming held_timing() {
-  ShareTiming t;
-  t.epoch = 4;
-  t.timeout = 6;
-  t.retry = 4;
-  t.loss = 6;
-  return t;
-}
 
 // SHARE_MEMBER as the member reference gives it
 uint32_t member_status(const ShareRef& member) {
@@ -132,18 +123,10 @@ bool wait_report_taken(Platform& p, int s, uint64_t max_cycles) {
 }
 
 // The coordinator's view of a socket's last report, read at socket 0
-struct ReportRegisters {
+struct ReportRegisters : SockState {
   uint32_t hold = 0;
   uint32_t demand = 0;
   uint32_t floor_value = 0;
-  uint32_t state = 0;
-
-  uint8_t contact() const { return static_cast<uint8_t>(state & 3); }
-  uint8_t newest() const { return static_cast<uint8_t>((state >> 4) & 0xF); }
-  uint8_t unanswered() const { return static_cast<uint8_t>((state >> 8) & 0xF); }
-  uint8_t seq() const { return static_cast<uint8_t>((state >> 20) & 0xF); }
-  bool ack() const { return (state >> 24) & 1; }
-  bool seen() const { return (state >> 25) & 1; }
 };
 
 ReportRegisters read_report(Platform& p, int s) {
@@ -151,7 +134,7 @@ ReportRegisters read_report(Platform& p, int s) {
   r.hold = p.read(0, WK_PCU_SOCK_REPORT_H(s)) & kShareMax;
   r.demand = p.read(0, WK_PCU_SOCK_REPORT_D(s)) & kShareMax;
   r.floor_value = p.read(0, WK_PCU_SOCK_REPORT_F(s)) & kShareMax;
-  r.state = p.read(0, WK_PCU_SOCK_STATE(s));
+  r.word = p.read(0, WK_PCU_SOCK_STATE(s));
   return r;
 }
 
@@ -161,24 +144,13 @@ void compare_report(Context& ctx, const ShareCoordRef& ref, const ReportRegister
   ctx.check(r.hold == e.report.hold && r.demand == e.report.demand && r.floor_value == e.report.floor_value,
             "socket %d: SOCK_REPORT H %u D %u F %u, the coordinator reference's last report H %u D %u F %u", s, r.hold,
             r.demand, r.floor_value, e.report.hold, e.report.demand, e.report.floor_value);
-  ctx.check(r.seq() == e.report.seq && r.ack() == e.report.ack && r.seen() == e.seen,
+  ctx.check(r.report_seq() == e.report.seq && r.report_ack() == e.report.ack && r.seen() == e.seen,
             "socket %d: SOCK_STATE report seq %u ack %d seen %d, the coordinator reference seq %u ack %d seen %d", s,
-            r.seq(), r.ack() ? 1 : 0, r.seen() ? 1 : 0, e.report.seq, e.report.ack ? 1 : 0, e.seen ? 1 : 0);
+            r.report_seq(), r.report_ack() ? 1 : 0, r.seen() ? 1 : 0, e.report.seq, e.report.ack ? 1 : 0,
+            e.seen ? 1 : 0);
   ctx.check(r.contact() == e.state && r.newest() == e.newest,
             "socket %d: SOCK_STATE state %u newest %u, the coordinator reference state %u newest %u", s, r.contact(),
             r.newest(), e.state, e.newest);
-}
-
-template <typename Body>
-void run_held(Context& ctx, Body body) {
-  ShareBench bench(ctx, 2, held_timing());
-  try {
-    body(bench);
-  } catch (const Abort&) {
-    bench.finish();
-    throw;
-  }
-  bench.finish();
 }
 
 }  // namespace
@@ -187,7 +159,7 @@ void run_held(Context& ctx, Body body) {
 WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's reclaim is the one held, and it "
                                       "leaves C at the reclaimed value",
             12000000) {
-  run_held(ctx, [&](ShareBench& b) {
+  with_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     Platform& p = b.p();
     const int s = p.count() - 1;
     const ShareCoordRef& ref = b.coord->ref;
@@ -198,8 +170,7 @@ WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's 
     b.wait_epochs(1, 2);
 
     // Raise the member's demand and wait for a grant above F
-    b.setup.level[static_cast<size_t>(s)] = 7;
-    set_socket_level(p, s, 7);
+    set_bench_level(b, s, 7);
     uint64_t taken = member.grants_taken();
     const bool raised = p.wait_until(
         [&]() {
@@ -228,8 +199,7 @@ WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's 
     ctx.check(answer.hold >= granted, "the held answer carries H %u below the grant %u", answer.hold, granted);
 
     // Wait for the fall, the loss and the reclaim
-    if (!p.wait_until([&]() { return entry.state == ShareCoordRef::kOut; },
-                      (b.timing.timeout + b.timing.loss + 12) * kSharePeriod))
+    if (!wait_coord_state(b, s, ShareCoordRef::kOut, (b.timing.timeout + b.timing.loss + 12) * kSharePeriod))
       ctx.fail("socket %d not reclaimed while its answer was held", s);
     ctx.check(member.state() == ShareRef::kLost, "member %d not fallen at the reclaim", s);
     const uint32_t reclaimed = entry.committed;
@@ -263,14 +233,15 @@ WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's 
     ctx.check(!entry.first_after_reclaim, "the coordinator reference took no report of socket %d", s);
     const ReportRegisters taken_answer = read_report(p, s);
     ctx.info("taken: SOCK_REPORT_H %u, D %u, F %u, seq %u, ack %d, state %u; SOCK_C %u", taken_answer.hold,
-             taken_answer.demand, taken_answer.floor_value, taken_answer.seq(), taken_answer.ack() ? 1 : 0,
-             taken_answer.contact(), p.read(0, share_reg::socket_c(s)));
+             taken_answer.demand, taken_answer.floor_value, taken_answer.report_seq(),
+             taken_answer.report_ack() ? 1 : 0, taken_answer.contact(), p.read(0, share_reg::socket_c(s)));
     ctx.check(taken_answer.seen() && taken_answer.hold == answer.hold && taken_answer.demand == answer.demand &&
-                  taken_answer.floor_value == kFloor && taken_answer.seq() == number && taken_answer.ack(),
+                  taken_answer.floor_value == kFloor && taken_answer.report_seq() == number &&
+                  taken_answer.report_ack(),
               "the report taken after the release is not the held answer (H %u D %u seq %u ack %d, held H %u D %u "
               "seq %u)",
-              taken_answer.hold, taken_answer.demand, taken_answer.seq(), taken_answer.ack() ? 1 : 0, answer.hold,
-              answer.demand, number);
+              taken_answer.hold, taken_answer.demand, taken_answer.report_seq(), taken_answer.report_ack() ? 1 : 0,
+              answer.hold, answer.demand, number);
     compare_report(ctx, ref, taken_answer, s);
     ctx.check(taken_answer.contact() == ShareCoordRef::kOut, "socket %d left OUT at the held answer", s);
     const uint32_t c = p.read(0, share_reg::socket_c(s));
@@ -288,11 +259,11 @@ WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's 
                 next.applied ? 1 : 0, next.state);
       if (!wait_report_taken(p, s, 2 * kSharePeriod)) ctx.fail("the next report of socket %d did not arrive", s);
       const ReportRegisters after = read_report(p, s);
-      ctx.check(!after.ack() && after.contact() == ShareCoordRef::kOut && after.hold == next.hold,
-                "report after the fall: ack %d, state %u, H %u (expected ack 0, OUT, H %u)", after.ack() ? 1 : 0,
+      ctx.check(!after.report_ack() && after.contact() == ShareCoordRef::kOut && after.hold == next.hold,
+                "report after the fall: ack %d, state %u, H %u (expected ack 0, OUT, H %u)", after.report_ack() ? 1 : 0,
                 after.contact(), after.hold, next.hold);
       compare_report(ctx, ref, after, s);
-      ctx.info("the report sent after the fall: ack %d, H %u, state %u", after.ack() ? 1 : 0, after.hold,
+      ctx.info("the report sent after the fall: ack %d, H %u, state %u", after.report_ack() ? 1 : 0, after.hold,
                after.contact());
     } else {
       ctx.info("no report waited behind the held answer");
@@ -300,10 +271,7 @@ WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's 
 
     // Heal the grants and wait for the return
     p.fabric.cut(s, false, false);
-    ctx.check(b.wait_contact(s, (3 * b.timing.epoch + 6) * kSharePeriod), "socket %d did not return", s);
-    b.wait_epochs(2, 2);
-    b.coord->compare_registers(true);
-    ctx.check(b.compare_shares(true) == 0, "shares not at the reference");
+    expect_return(ctx, b, s, 6, true);
   });
 }
 
@@ -313,7 +281,7 @@ WK_SCENARIO(share_review2_out_answer, "the held answer taken after its socket's 
 WK_SCENARIO(share_review2_restart_report, "a held report naming the restarted coordinator's probe number, the "
                                           "member's later reports and a raise in flight",
             16000000) {
-  run_held(ctx, [&](ShareBench& b) {
+  with_share_bench(ctx, 2, share_short_timing(), [&](ShareBench& b) {
     Platform& p = b.p();
     const int s = p.count() - 1;
     const ShareCoordRef& ref = b.coord->ref;
@@ -361,7 +329,7 @@ WK_SCENARIO(share_review2_restart_report, "a held report naming the restarted co
     b.disable_socket(0);
     b.enable_socket(0);
     const uint64_t restart = share_time(p);
-    if (!p.wait_until([&]() { return member.state() == ShareRef::kLost; }, (b.timing.timeout + 2) * kSharePeriod))
+    if (!wait_member_state(b, s, ShareRef::kLost, (b.timing.timeout + 2) * kSharePeriod))
       ctx.fail("member %d did not fall", s);
     const uint32_t fallen = p.read(s, share_reg::kMember);
     ctx.check((fallen & 3) == ShareRef::kLost && ((fallen >> 8) & 1) == 0,
@@ -385,12 +353,12 @@ WK_SCENARIO(share_review2_restart_report, "a held report naming the restarted co
     hold.pass_one();
     if (!wait_report_taken(p, s, 2 * kSharePeriod)) ctx.fail("the held report did not reach socket 0");
     const ReportRegisters first_report = read_report(p, s);
-    ctx.check(first_report.seq() == 1 && first_report.ack() && first_report.newest() == 1 &&
+    ctx.check(first_report.report_seq() == 1 && first_report.report_ack() && first_report.newest() == 1 &&
                   first_report.contact() == ShareCoordRef::kOut && first_report.hold == held.hold,
               "after the held report: seq %u ack %d newest %u state %u H %u (expected seq 1, ack 1, newest 1, OUT, "
               "H %u)",
-              first_report.seq(), first_report.ack() ? 1 : 0, first_report.newest(), first_report.contact(),
-              first_report.hold, held.hold);
+              first_report.report_seq(), first_report.report_ack() ? 1 : 0, first_report.newest(),
+              first_report.contact(), first_report.hold, held.hold);
     compare_report(ctx, ref, first_report, s);
     ctx.check(p.read(0, share_reg::socket_c(s)) == kFloor, "C of socket %d moved at the held report", s);
 
@@ -404,9 +372,9 @@ WK_SCENARIO(share_review2_restart_report, "a held report naming the restarted co
     hold.pass_one();
     if (!wait_report_taken(p, s, 2 * kSharePeriod)) ctx.fail("the report after the fall did not reach socket 0");
     const ReportRegisters fallen_report = read_report(p, s);
-    ctx.check(!fallen_report.ack() && fallen_report.contact() == ShareCoordRef::kOut,
+    ctx.check(!fallen_report.report_ack() && fallen_report.contact() == ShareCoordRef::kOut,
               "after the report sent after the fall: ack %d state %u (expected ack 0, OUT)",
-              fallen_report.ack() ? 1 : 0, fallen_report.contact());
+              fallen_report.report_ack() ? 1 : 0, fallen_report.contact());
     compare_report(ctx, ref, fallen_report, s);
     b.coord->compare_registers(false);
     ctx.info("the held report and the one after the fall left socket %d out", s);
@@ -436,7 +404,7 @@ WK_SCENARIO(share_review2_restart_report, "a held report naming the restarted co
     p.step((b.timing.epoch + 1) * kSharePeriod);
     ctx.check(entry.state == ShareCoordRef::kOut, "socket %d returned with its answer held", s);
     hold.pass_one();
-    if (!p.wait_until([&]() { return entry.state == ShareCoordRef::kContact; }, 2 * kSharePeriod))
+    if (!b.wait_contact(s, 2 * kSharePeriod))
       ctx.fail("socket %d did not return at the answer to its probe", s);
     if (!p.wait_until([&]() { return hold.starts().size() > answer_index + 1; }, 100))
       ctx.fail("no report waited behind the answer to the probe");
@@ -459,12 +427,12 @@ WK_SCENARIO(share_review2_restart_report, "a held report naming the restarted co
     const uint32_t status = member_status(member);
     const bool in_flight = !((status >> 8) & 1) || ((status >> 4) & 0xF) != raise;
     ctx.info("raise seq %u to %u in flight; report of seq %u taken: state %u, unanswered %u, C %u, pending %u", raise,
-             raised, during.seq(), during.contact(), during.unanswered(), c, pending);
+             raised, during.report_seq(), during.contact(), during.unanswered(), c, pending);
     ctx.check(in_flight, "member %d applied the raise before the checks ended, so it was not in flight", s);
-    ctx.check(during.seq() == 1 && during.ack() && during.newest() == raise &&
+    ctx.check(during.report_seq() == 1 && during.report_ack() && during.newest() == raise &&
                   during.contact() == ShareCoordRef::kContact && during.unanswered() >= 1,
-              "report with the raise in flight: seq %u ack %d newest %u state %u unanswered %u", during.seq(),
-              during.ack() ? 1 : 0, during.newest(), during.contact(), during.unanswered());
+              "report with the raise in flight: seq %u ack %d newest %u state %u unanswered %u", during.report_seq(),
+              during.report_ack() ? 1 : 0, during.newest(), during.contact(), during.unanswered());
     ctx.check(c >= raised && pending == raised, "socket %d: C %u, pending %u with the raise of %u in flight", s, c,
               pending, raised);
     compare_report(ctx, ref, during, s);

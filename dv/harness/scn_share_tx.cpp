@@ -13,11 +13,8 @@ using namespace wk;
 
 // The contact timeout outlasts a stall of socket 0 over two epochs
 ShareTiming tx_timing() {
-  ShareTiming t;
-  t.epoch = 4;
+  ShareTiming t = share_short_timing();
   t.timeout = 16;
-  t.retry = 4;
-  t.loss = 6;
   return t;
 }
 
@@ -291,10 +288,6 @@ uint64_t member_stalls(Context& ctx, ShareBench& b, TxWatch& member, const Issue
   return extra == 1 && waiting ? requests : 0;
 }
 
-uint32_t state_seq(uint32_t state) { return (state >> 4) & 0xF; }
-uint32_t state_unanswered(uint32_t state) { return (state >> 8) & 0xF; }
-bool state_pending(uint32_t state) { return ((state >> 2) & 1) != 0; }
-
 // Socket 0 holds the epoch's grant to the member mid-frame over the next two epoch edges, and W of socket 0 is raised
 // between them. The grant of the second edge must replace that of the first in the member's slot. Returns the
 // number of grants replaced.
@@ -347,18 +340,18 @@ int slot_replacement(Context& ctx, ShareBench& b, TxWatch& coord, const IssueWat
 
   // Check the table with the three grants counted
   p.step(300);
-  const uint32_t state = p.read(0, share_reg::socket_state(m));
+  const SockState state = read_sock_state(b, m);
   const uint32_t pending = p.read(0, share_reg::socket_pending(m)) & kShareMax;
   const ShareCoordRef::Entry& e = ref.entry(m);
   ctx.info("socket %d at socket 0: SOCK_STATE 0x%08x, pending %u; the reference has seq %u, %u unanswered, pending %u",
-           m, state, pending, e.newest, e.unanswered, e.pending);
-  ctx.check(state_seq(state) == newer.seq && state_seq(state) == e.newest,
-            "SOCK_STATE shows newest seq %u, the newer grant is %u", state_seq(state), newer.seq);
-  ctx.check(state_unanswered(state) == e.unanswered && e.unanswered >= 3,
+           m, state.word, pending, e.newest, e.unanswered, e.pending);
+  ctx.check(state.newest() == newer.seq && state.newest() == e.newest,
+            "SOCK_STATE shows newest seq %u, the newer grant is %u", state.newest(), newer.seq);
+  ctx.check(state.unanswered() == e.unanswered && e.unanswered >= 3,
             "SOCK_STATE shows %u unanswered, the reference %u with the held, the replaced and the newer grant",
-            state_unanswered(state), e.unanswered);
-  ctx.check(state_pending(state) == e.pending_valid && pending == (e.pending_valid ? e.pending : 0),
-            "SOCK_PENDING %u (valid %d), the reference %u (valid %d)", pending, state_pending(state), e.pending,
+            state.unanswered(), e.unanswered);
+  ctx.check(state.pending() == e.pending_valid && pending == (e.pending_valid ? e.pending : 0),
+            "SOCK_PENDING %u (valid %d), the reference %u (valid %d)", pending, state.pending(), e.pending,
             e.pending_valid);
   b.coord->compare_registers(false);
 
@@ -407,8 +400,7 @@ int slot_replacement(Context& ctx, ShareBench& b, TxWatch& coord, const IssueWat
 // Back-pressure in the middle of frames at socket 0 and at a member, a waiting report that takes a newer request,
 // and a waiting grant replaced by a newer one while socket 0's transmitter is held
 WK_SCENARIO(share_tx, "transmit stalls in mid-frame, merged report requests and a waiting grant replaced", 1600000) {
-  ShareBench b(ctx, 2, tx_timing());
-  try {
+  with_share_bench(ctx, 2, tx_timing(), [&](ShareBench& b) {
     Platform& p = b.p();
     if (p.count() != 2) ctx.fail("this scenario is written for two sockets, not %d", p.count());
     const int m = 1;
@@ -491,9 +483,5 @@ WK_SCENARIO(share_tx, "transmit stalls in mid-frame, merged report requests and 
              static_cast<unsigned long long>(requests));
     ctx.check(replaced >= 1, "no waiting grant was replaced by a newer one");
     ctx.check(requests >= 2, "no report request was merged into a waiting report");
-  } catch (const Abort&) {
-    b.finish();
-    throw;
-  }
-  b.finish();
+  });
 }

@@ -26,13 +26,11 @@ inline ShareTiming share_retry_timing() {
   return t;
 }
 
-// Run a body on a started bench, which is finished on every way out so that its verdicts reach the context
-template <typename Prepare, typename Body>
-void run_share_bench(Context& ctx, int default_sockets, const ShareTiming& timing, Prepare prepare, Body body) {
+// Run a body that starts the bench itself, which is finished on every way out so that its verdicts reach the context
+template <typename Body>
+void with_share_bench(Context& ctx, int default_sockets, const ShareTiming& timing, Body body) {
   ShareBench bench(ctx, default_sockets, timing);
   try {
-    prepare(bench);
-    if (!bench.start()) ctx.fail("not every socket reached contact");
     body(bench);
   } catch (const Abort&) {
     bench.finish();
@@ -41,10 +39,39 @@ void run_share_bench(Context& ctx, int default_sockets, const ShareTiming& timin
   bench.finish();
 }
 
+// Run a body on a started bench
+template <typename Prepare, typename Body>
+void run_share_bench(Context& ctx, int default_sockets, const ShareTiming& timing, Prepare prepare, Body body) {
+  with_share_bench(ctx, default_sockets, timing, [&](ShareBench& bench) {
+    prepare(bench);
+    if (!bench.start()) ctx.fail("not every socket reached contact");
+    body(bench);
+  });
+}
+
 template <typename Body>
 void run_share_bench(Context& ctx, int default_sockets, const ShareTiming& timing, Body body) {
   run_share_bench(ctx, default_sockets, timing, [](ShareBench&) {}, body);
 }
+
+// Fields of a socket's SOCK_STATE as socket 0 reads it
+struct SockState {
+  uint32_t word = 0;
+
+  uint8_t contact() const { return static_cast<uint8_t>(word & WK_PCU_SOCK_STATE_CONTACT_MASK); }
+  bool pending() const { return (word & WK_PCU_SOCK_STATE_PENDING) != 0; }
+  uint8_t newest() const { return field(WK_PCU_SOCK_STATE_SEQ_MASK, WK_PCU_SOCK_STATE_SEQ_SHIFT); }
+  uint8_t unanswered() const { return field(WK_PCU_SOCK_STATE_UNANSWERED_MASK, WK_PCU_SOCK_STATE_UNANSWERED_SHIFT); }
+  uint8_t report_seq() const { return field(WK_PCU_SOCK_STATE_REPORT_SEQ_MASK, WK_PCU_SOCK_STATE_REPORT_SEQ_SHIFT); }
+  bool report_ack() const { return (word & WK_PCU_SOCK_STATE_REPORT_ACK) != 0; }
+  bool seen() const { return (word & WK_PCU_SOCK_STATE_REPORT_SEEN) != 0; }
+  bool mismatch() const { return (word & WK_PCU_SOCK_STATE_MISMATCH) != 0; }
+
+ private:
+  uint8_t field(uint32_t mask, uint32_t shift) const { return static_cast<uint8_t>((word & mask) >> shift); }
+};
+
+inline SockState read_sock_state(ShareBench& b, int s) { return SockState{b.state(s)}; }
 
 // Keep the reference's demand and the socket's own in step
 inline void set_bench_level(ShareBench& b, int s, int level) {
@@ -61,6 +88,11 @@ inline bool all_contact(ShareBench& b) {
 // Wait for socket s to reach a state of the coordinator reference
 inline bool wait_coord_state(ShareBench& b, int s, uint8_t state, uint64_t max_cycles) {
   return b.p().wait_until([&]() { return b.coord->ref.entry(s).state == state; }, max_cycles);
+}
+
+// Wait for the member of socket s to reach a state of its own model
+inline bool wait_member_state(ShareBench& b, int s, uint8_t state, uint64_t max_cycles) {
+  return b.p().wait_until([&]() { return b.p().socket(s).model.share().state() == state; }, max_cycles);
 }
 
 // Wait for the member of socket s to take its next grant, as its own model sees it; `at` gets its DUT cycle
