@@ -203,7 +203,7 @@ commit.
 | The same at longer windows, one-site build | as above | 1.43 ms window (571,608 cycles) at 180 W: inside after 1.75 windows, peak +6.58%, final +0.01%; 2.04 ms window (816,838 cycles) at 200 W: 2.00 windows, peak +5.88%, final -0.03% | `make measure` (`cap-step.6`, `.7`) |
 | The same with a load, weight, minimum and requested level per domain, one-site build | as above | 180 W: inside after 1.75 windows, peak +2.01%, final +0.01%; every one of 1,125 passes equal to the reference allocation of its inputs | `make measure` (`cap_step_mixed.2`) |
 | Allocation pass, strobe to grants | inside the 1,000-cycle period sequence | 261 cycles at 64 cores | `make test` (`tb_alloc_*`) |
-| Sum of every socket's grants against the platform budget `P` | never above `P`, or the earlier `P` after a lowering until the decreases are answered or reclaimed, with up to 10% of frames lost, bit errors, cuts, resets, disables and changes of `P` (architecture, Budget sharing between sockets) | held at every edge of each of the 47 sharing tests that run the platform check, with no violation; the sum reached `P` exactly in several, and 23,980 of `P` = 24,000 at eight sockets | `make test` (`share_random.1` to `.3` and every `share*` test) |
+| Sum of every socket's grants against the platform budget `P` | never above `P`, or the earlier `P` after a lowering until the decreases are answered or reclaimed, with up to 10% of frames lost, bit errors, cuts, resets, disables and changes of `P` (architecture, Budget sharing between sockets) | held at every edge of each of the 59 sharing tests that run the platform check, with no violation; the sum reached `P` exactly in most, and 23,980 of `P` = 24,000 at eight sockets | `make test` (`share_random.1` to `.3` and every `share*` test) |
 | Shares against the weighted max-min reference, links up and demands held | equal from the second epoch after a change (architecture, Budget sharing between sockets) | 8 of 8 shares equal in the second and third epochs after the start at eight sockets, 4 of 4 after each of two demand changes | `make test` (`small.share_exact.1`, `.2`) |
 | Adaptation after a demand step at one socket, default epoch, no loss, latency up to a period | every share at its new value within three epochs (architecture, Budget sharing between sockets) | within 1.82 epochs | `make test` (`small.share_adapt.1`) |
 | The same at 10% loss | reported, no figure | within 1.85 epochs over four steps at two sockets | `make measure` (`small.share_adapt.11`) |
@@ -212,12 +212,12 @@ commit.
 | Long random runs with loss, bit errors, cuts, resets, disables and demand steps | the sum of the grants within `P` at every edge | no violation over 3.76 and 3.73 million cycles at eight sockets (up to 10% loss in `.12`), 1.23 million at three and 2.45 million at two sockets of the default size; the highest sum equal to `P` in each | `make measure` (`small.share_random.11`, `.12`, `.14`, `sockets2.share_random.13`) |
 | Member with no grant | `S` at its floor at its contact timeout, `H` at its floor after the next pass (architecture, Budget sharing between sockets) | `S` at `F` 16 periods after the last grant (the timeout), `H` at `F` 1.0 period later | `make test` (`small.share_contact.1`, `.2`) |
 | A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut; 36.17 at eight sockets (`make measure`, `small.share_contact.11`) | `make test` (`small.share_contact.1` to `.3`) |
-| Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at two sockets and 3,000 at eight | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`) |
+| Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at socket 0 of the two-socket build and 3,000 at a member of eight; with grants, reports and probes moving on the link, 5 edges on every one of 1,149 crossings at three sockets and 965 at two with loss, bit errors and back-pressure | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`, `small.share_droop.1`, `.2`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 405 tests: 403 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,146 s | `make test` |
+| Unit and top-level tests | all pass | 499 tests: 497 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 2,027 s, of which the builds took 1,070 s | `make test` |
 | Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 42 rows: 37 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 410 s; the 6 rows of release 1.2 (m040 to m045) are 3 control and 3 datapath | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 497 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
 | Size at the slow corner | none given | 544,738 cells (109,200 registers), 73,215.0 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +132.1 ps by the synthesis tool's own timer, in a phase lane, with wk_regs at +133.3 ps and wk_share at +149.2 ps; +529.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,182.8 ps and the droop-bypass register +1,108.4 ps by OpenSTA. The socket straps are untimed, being static | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 24 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
@@ -234,7 +234,7 @@ commit.
 | Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On the final RTL: the top (508 cells), wk_share (22,118), wk_regs (44,340), wk_telem (12,493), wk_resdet (21,356) and wk_cap (6,060, which holds the telemetry multiplier), all equivalent in 97 s of proofs. The other 9 units, whose RTL is the same in commit 5059c3f and the final RTL, were proved on 5059c3f with the rest, 15 netlists of 527,360 cells equivalent in 1,060 s, wk_goertzel (215,489 cells) the longest at 743 s | `make equiv` (`equiv-default`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs, the link's valid and start-of-frame among them, low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, the link data among them, with the LDO fault pins toggled during reset; reset values of 14 registers, of the phase region and of `SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS` correct, 0xE000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 176 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes after 176 cycles, the routed netlist of 4 cores, 1 site and 2 bins | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.9% of line points (981 of 982, Verilator counting a block of statements as one point) and 99.3% of branch points (1,057 of 1,064) over the 403 tests that passed, every unit at or above 97.1% of branches; wk_phase alone 68 of 68 lines and 101 of 104 branches, wk_ldo 15 of 15 and 18 of 18; 77 of 77 cover points hit; the generated tables and 11 unreachable points excluded, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.4% of line points (1,256 of 1,264, Verilator counting a block of statements as one point) and 99.0% of branch points (1,333 of 1,346) over the 497 tests that passed, every unit at or above 96.6% of branches; wk_share alone 166 of 169 lines (98.2%) and 233 of 238 branches (97.9%), wk_phase 73 of 74 and 112 of 116, wk_ldo 15 of 15 and 18 of 18; 97 of 97 cover points hit, the 20 of sharing among them; the generated tables and the unreachable points of `dv/coverage/exclusions.txt` excluded, each with its reason | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge, with a free predicted request per domain; stretch is proved to be the level-2 term ORed with the previous edge's prediction, and every domain crossed at level 2 to be stretched within the bound; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
 | Phase tracker requests and error, proof | proved | on one lane with every input free, by k-induction at depth 6: a request only from a tracker that is locked and was active (enabled, site enabled, no sensor fault), and the normalized error `e` within -2**15 to 2**15 - 1; covers reach a request and `e` = -2**15; the same checks pass in simulation on three seeds | `make formal` (`phase`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
@@ -242,12 +242,12 @@ commit.
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
 | Coordinator's table sum within the platform budget and raises only from headroom, proof | proved | proved by k-induction at depth 4 at two sockets in 32 s, with reports, answers, sent strobes, period strobes, enables, start strobes and resets free, and the settings as the register block gives them: at their reset values after a reset edge, changed only while the coordinator is stopped, with `P` at least `2F`; assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
 | Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states, 163 and 262 s), the progress run passes (931,208 states, rumur's liveness check, 160 s), and all eight fault runs are caught in 3 to 172 s, four of them the counterexamples of the rules as first written. A first run of all eleven on one thread, beside synthesis and tests at a load average of 15 to 30, left the progress run and two fault runs undecided at the 300 s limit; those and the two runs it had not reached were run again on two threads | `make model` |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 234 s on two job slots beside the tests, the droop-bound proof the longest at 156 s | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 390 s on two job slots beside the tests, the droop-bound proof the longest at 209 s and the coordinator proof 36 s | `make formal` |
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
-clone with an empty HOME in 26 min 47 s on 8 cores, against the half-hour aim.
-After that run only this README and the line numbers of mutants m042 and m043,
-which the runner had found by their text, changed.
+clone with an empty HOME in 43 min 49 s (2,629 s) on 8 cores, on commit
+4c06472, which misses the half-hour aim (see Known issues). After that run
+only this README changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 the final RTL of release 1.3 (commit efa2580). The tool builds for 1,950 ps and its timer checks the constraints'
@@ -540,6 +540,26 @@ or hang.
   times a socket in contact leaves it again and again.
 - In the capped form of the socket fill a socket of weight 0 gets no share
   above its floor even when it has a want, as the rule gives.
+- `.ci/run` takes 43 min 49 s on 8 cores, against the half-hour aim, a
+  miss after two attempts. The first run of this release's list took
+  83 min 14 s beside other runs at a load average of 12 to 21, with six job
+  slots for the tests, and failed on two cover points that the tests added
+  since then reach. The second, after two long multi-socket runs moved to
+  `make measure` and the tests and mutants were given all 8 cores, took
+  2,629 s on an otherwise idle machine: `make test` 2,027 s, of which the
+  nine top-level and twelve unit builds with coverage counts took 1,070 s,
+  and `make mutants` 497 s. The sharing tests add about 12 minutes, and
+  about 57% of their cycles pass before every socket is in contact, mostly
+  in the start quiet time of 66 control periods that the specification
+  fixes. Moving more of them to `make measure` would leave review findings
+  and corner cases without a test in CI, so they stay. What would bring CI
+  back within the aim is a shorter start for the harness's sockets (a
+  saved model state after the start quiet time) or fewer top-level builds
+  in CI.
+- With two sockets `share_tx` replaces a waiting grant but cannot show the
+  rule that a replaced grant keeps its place in the transmit queue, which
+  needs three sockets. A request at the exact edge at which a waiting
+  report's frame starts is not tested.
 - The transmitter's turn-taking between a waiting report and a waiting
   grant is never exercised, because socket 0 sends only grants on the port
   and every other socket only reports.
@@ -745,7 +765,15 @@ or hang.
   plus a range below 2**28 cannot reach 2**32), the loop's hold branch (the
   tracker enters `TRACK` only at a seed, which clears the loop), and the
   default arm of the phase region's read mux. They were not excluded, so
-  they count as misses.
+  they count as misses. In the sharing unit and its region nine points are
+  not hit: the unanswered count at its ceiling of 15, which the
+  specification makes unreachable because a socket leaves at 8; the sent,
+  loss and fill-cycle timers at their ceilings, about 2.6 ms without the
+  event that restarts them, which no test runs; a raise of 0 or past the
+  share width; the second issue of a cycle when the first is not a raise of
+  the same socket; the fill's default state arm and a floor and part above
+  the share maximum; and the default arm of the sharing region's write
+  decode. Only the first was reasoned about, and none was excluded.
 - The equivalence proofs take every x of the RTL as don't-care. The RTL reads
   past the end of a few arrays whose size is not a power of two (in wk_decim,
   wk_sweep, wk_telem_period and wk_snapshot), where the netlist may hold any
