@@ -145,7 +145,7 @@ versions, are listed in [tools/README.rst](tools/README.rst).
 | `make equiv` | Equivalence proofs against the RTL: the reduced build's synthesized netlist, the routed netlist of `make pnr` (run it first, with the same BUILD), and the default build unit by unit. Not in CI. |
 | `make gate` | The reduced build's synthesized netlist simulated from unknown state with the ASAP7 cell models: reset, register reads and a first-droop crossing. `make gate-routed` runs the routed netlist. Not in CI. |
 | `make coverage` | Merges the coverage data of the last `make test` and reports lines, branches and cover points per unit against 90%. It fails on a missing, stale or failed test's data unless it may run that test again (`COVERAGE_RERUN=1`, the default outside CI). |
-| `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs, the capping steps and the phase range at R = 64 and N = 4,096. |
+| `make measure` | The target measurements too long for CI: the full spectrum accuracy cross, the resonance runs, the capping steps, the phase range at R = 64 and N = 4,096, and the longer sharing runs at two, three and eight sockets. |
 | `make model` | The protocol model of budget sharing between sockets under rumur (Debian package `rumur`): two safety runs, a progress run, and runs with deliberate protocol faults, each of which must be caught. `MODEL_RUN=progress` runs one of them. Not in CI. |
 
 The harness runs one scenario at a time, for example
