@@ -11,6 +11,7 @@
 #include "core_load.h"
 #include "pdn.h"
 #include "scenario_util.h"
+#include "sense_cal.h"
 
 namespace wk {
 
@@ -331,14 +332,6 @@ inline void report_core_rule(Context& ctx, bool need_trimmed = true) {
 // the sampling edge, and the lanes regulate through every cycle up to the one that edge ends.
 namespace rail_droop {
 
-constexpr int kOffset = -640;
-constexpr uint32_t kGain = 0x2800;
-
-inline int64_t cal_of(int code) {
-  const int64_t full = int64_t(code) * kGain + 2048 - int64_t(kOffset) * kGain;
-  return full >= 0 ? full / 4096 : -((-full + 4095) / 4096);
-}
-
 // One sample: site 0's code, the watched domain's rail drop, and every core's ports and voltage
 struct Sample {
   uint64_t cycle = 0;
@@ -452,8 +445,8 @@ struct Bench {
     bring_up(ctx, bringup);
     if (!wait_domains_at(ctx, table, all_levels(level), 200000)) ctx.fail("domains did not reach level %d", level);
     for (int s = 0; s < kNumSites; ++s) {
-      ctx.write_ok(WK_PCU_SITE_CAL(s), (uint32_t(kOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) |
-                                           (kGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
+      ctx.write_ok(WK_PCU_SITE_CAL(s), (uint32_t(kCalOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) |
+                                           (kCalGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
       ctx.write_ok(WK_PCU_SITE_THRESH(s), 4095u | (4095u << WK_PCU_SITE_THRESH2_SHIFT));
       ctx.write_ok(WK_PCU_SITE_HYST(s), 0);
       ctx.write_ok(WK_PCU_SITE_MASK(s), 0);

@@ -7,34 +7,14 @@
 #include "ldo_util.h"
 #include "log_util.h"
 #include "phase_util.h"
+#include "sense_cal.h"
 
 namespace {
 
 using namespace wk;
 
-constexpr int kOffset = -640;
-constexpr uint32_t kGain = 0x2800;
 constexpr int kBootVid = 150;
 constexpr int kBoundCycles = 5;
-
-int64_t cal_of(int code, int offset = kOffset, uint32_t gain = kGain) {
-  const int64_t full = int64_t(code) * gain + 2048 - int64_t(offset) * gain;
-  return full >= 0 ? full / 4096 : -((-full + 4095) / 4096);
-}
-
-// Largest code that reads below a calibrated point
-int code_below(int64_t point, int offset = kOffset, uint32_t gain = kGain) {
-  for (int code = 1023; code >= 0; --code)
-    if (cal_of(code, offset, gain) < point) return code;
-  return 0;
-}
-
-// Smallest code that reads at or above a calibrated point
-int code_at_or_above(int64_t point, int offset = kOffset, uint32_t gain = kGain) {
-  for (int code = 0; code < 1024; ++code)
-    if (cal_of(code, offset, gain) >= point) return code;
-  return 1023;
-}
 
 struct SiteSetup {
   int home = 0;
@@ -43,8 +23,8 @@ struct SiteSetup {
   uint16_t thresh2 = 160;
   uint16_t hyst1 = 32;
   uint16_t hyst2 = 32;
-  int offset = kOffset;
-  uint32_t gain = kGain;
+  int offset = kCalOffset;
+  uint32_t gain = kCalGain;
   bool enable = true;
 };
 
@@ -398,8 +378,8 @@ WK_SCENARIO(droop_hysteresis, "trip and release points of both comparators, meas
     uint32_t gain;
   };
   const Case cases[] = {
-      {1, 80, 40, kOffset, kGain},  {2, 160, 25, kOffset, kGain}, {1, 37, 0, kOffset, kGain},
-      {2, 300, 4095, kOffset, kGain}, {1, 4095, 3, 1023, 0x1000},
+      {1, 80, 40, kCalOffset, kCalGain},  {2, 160, 25, kCalOffset, kCalGain}, {1, 37, 0, kCalOffset, kCalGain},
+      {2, 300, 4095, kCalOffset, kCalGain}, {1, 4095, 3, 1023, 0x1000},
   };
 
   for (const Case& t : cases) {
@@ -1086,8 +1066,8 @@ WK_SCENARIO(droop_random,
     c.thresh2 = static_cast<uint16_t>(10 + pick(400));
     c.hyst1 = static_cast<uint16_t>(pick(80));
     c.hyst2 = static_cast<uint16_t>(pick(80));
-    c.offset = kOffset + pick(17) - 8;
-    c.gain = kGain + pick(0x101) - 0x80;
+    c.offset = kCalOffset + pick(17) - 8;
+    c.gain = kCalGain + pick(0x101) - 0x80;
     c.enable = pick(10) != 0;
     return c;
   };

@@ -5,36 +5,18 @@
 #include <vector>
 
 #include "ldo_util.h"
+#include "sense_cal.h"
 
 namespace {
 
 using namespace wk;
 
-constexpr int kOffset = -640;
-constexpr uint32_t kGain = 0x2800;
 constexpr int kSwitch = 12;
 constexpr int kResyncSwitch = 40;
 constexpr int kTrim = 6;
 constexpr int kThresh = 80;
 constexpr int kStepCycles = 3;
 constexpr int kResponseDelay = 4;
-
-int64_t cal_of(int code) {
-  const int64_t full = int64_t(code) * kGain + 2048 - int64_t(kOffset) * kGain;
-  return full >= 0 ? full / 4096 : -((-full + 4095) / 4096);
-}
-
-int code_below(int64_t point) {
-  for (int code = 1023; code >= 0; --code)
-    if (cal_of(code) < point) return code;
-  return 0;
-}
-
-int code_at_or_above(int64_t point) {
-  for (int code = 0; code < 1024; ++code)
-    if (cal_of(code) >= point) return code;
-  return 1023;
-}
 
 // Ports of the ramping domain and the lanes of every core, per sample
 struct RampTrace {
@@ -154,8 +136,8 @@ WK_SCENARIO(ldo_droop_ramp,
   // Site 0 watches the domain, comparator 1 only, no hold
   ctx.write_ok(WK_PCU_DROOP_ESC_TIME, 0);
   ctx.write_ok(WK_PCU_DROOP_HOLD_TIME, 0);
-  ctx.write_ok(WK_PCU_SITE_CAL(0), (uint32_t(kOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) |
-                                       (kGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
+  ctx.write_ok(WK_PCU_SITE_CAL(0), (uint32_t(kCalOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) |
+                                       (kCalGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
   ctx.write_ok(WK_PCU_SITE_THRESH(0), kThresh | (4095u << WK_PCU_SITE_THRESH2_SHIFT));
   ctx.write_ok(WK_PCU_SITE_HYST(0), 0);
   ctx.write_ok(WK_PCU_SITE_MASK(0), 1u << domain);

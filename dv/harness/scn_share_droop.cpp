@@ -6,6 +6,7 @@
 #include <random>
 
 #include "scenario_util.h"
+#include "sense_cal.h"
 #include "share_corner_util.h"
 
 namespace {
@@ -15,8 +16,6 @@ using namespace wk;
 constexpr int kBoundEdges = 5;
 constexpr int kGiveUpEdges = 3 * kBoundEdges;
 constexpr int kBootVid = 150;
-constexpr int kOffset = -640;
-constexpr uint32_t kGain = 0x2800;
 
 // What a crossing met on its own socket, from its sampling edge to the fifth edge
 enum Tag : unsigned {
@@ -45,25 +44,6 @@ const char* tag_text(int bit) {
       "a beat of a probe on the link at the sampling edge",
   };
   return names[bit];
-}
-
-int64_t calibrated(int code) {
-  const int64_t full = int64_t(code) * kGain + 2048 - int64_t(kOffset) * kGain;
-  return full / 4096;
-}
-
-// Highest code whose calibrated value is below the point
-int code_below(int64_t point) {
-  int code = 1023;
-  while (code > 0 && calibrated(code) >= point) --code;
-  return code;
-}
-
-// Lowest code whose calibrated value is at or above the point
-int code_from(int64_t point) {
-  int code = 0;
-  while (code < 1023 && calibrated(code) < point) ++code;
-  return code;
 }
 
 struct Site {
@@ -111,11 +91,11 @@ class SocketDroop {
       c.hyst[0] = static_cast<uint16_t>(rng_() % 64);
       c.hyst[1] = static_cast<uint16_t>(rng_() % 64);
       for (int k = 0; k < 2; ++k) c.trip[k] = std::max<int64_t>(0, reference - c.thresh[k]);
-      c.quiet = code_from(std::max(c.trip[0] + c.hyst[0], c.trip[1] + c.hyst[1]) + 8);
+      c.quiet = code_at_or_above(std::max(c.trip[0] + c.hyst[0], c.trip[1] + c.hyst[1]) + 8);
       code_[site] = static_cast<uint16_t>(c.quiet);
 
       p_.write_ok(socket_, WK_PCU_SITE_CAL(site),
-                  (uint32_t(kOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) | (kGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
+                  (uint32_t(kCalOffset) & WK_PCU_SITE_CAL_OFFSET_MASK) | (kCalGain << WK_PCU_SITE_CAL_GAIN_SHIFT));
       p_.write_ok(socket_, WK_PCU_SITE_THRESH(site),
                   c.thresh[0] | (uint32_t(c.thresh[1]) << WK_PCU_SITE_THRESH2_SHIFT));
       p_.write_ok(socket_, WK_PCU_SITE_HYST(site), c.hyst[0] | (uint32_t(c.hyst[1]) << WK_PCU_SITE_HYST2_SHIFT));
@@ -176,7 +156,7 @@ class SocketDroop {
       const Site& c = sites_[order[k]];
       const int level = 1 + static_cast<int>(rng_() % 2);
       int code = code_below(c.trip[level - 1]) - static_cast<int>(rng_() % 4);
-      if (level == 1) code = std::max(code, code_from(c.trip[1]));
+      if (level == 1) code = std::max(code, code_at_or_above(c.trip[1]));
       code_[order[k]] = static_cast<uint16_t>(std::max(code, 0));
       Crossing crossing;
       crossing.level = level;
