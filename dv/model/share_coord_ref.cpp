@@ -377,17 +377,23 @@ void ShareCoordRef::eighth_due(const Edge& in) {
     const bool planned = next_planned(in) == k;
     const uint64_t turn_end = epoch_edge_ + 1000 + kOpSlack + static_cast<uint64_t>(count_);
     const bool planned_late = planned && in.time > turn_end;
-
-    // Take the epoch's turn once the targets are in, and a retry before them
-    if (seen && planned && (registered_ || !retry_open) && !planned_late) {
+    const auto by_turn = [&]() {
       register_targets();
       plan_[plan_next_].done = true;
       eighth(k, raise_value(k, in), in);
+    };
+    const auto by_retry = [&]() {
+      ++retries;
+      eighth(k, e.newest_value, in);
+    };
+
+    // Take the epoch's turn once the targets are in, and a retry before them
+    if (seen && planned && (registered_ || !retry_open) && !planned_late) {
+      by_turn();
       continue;
     }
     if (seen && retry_open && !retry_late) {
-      ++retries;
-      eighth(k, e.newest_value, in);
+      by_retry();
       continue;
     }
 
@@ -396,14 +402,11 @@ void ShareCoordRef::eighth_due(const Edge& in) {
     if (planned_late) {
       note(in.time, "socket " + std::to_string(k) + " did not leave contact at its eighth unanswered grant, due by "
                         "its turn in the epoch's issue by " + std::to_string(turn_end));
-      register_targets();
-      plan_[plan_next_].done = true;
-      eighth(k, raise_value(k, in), in);
+      by_turn();
     } else if (retry_late) {
       note(in.time, "socket " + std::to_string(k) + " did not leave contact at its eighth unanswered grant, the "
                         "retry of seq " + std::to_string(e.newest) + " due at " + std::to_string(retry_at));
-      ++retries;
-      eighth(k, e.newest_value, in);
+      by_retry();
     }
   }
 }
