@@ -214,10 +214,10 @@ commit.
 | A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut; 36.17 at eight sockets (`make measure`, `small.share_contact.11`) | `make test` (`small.share_contact.1` to `.3`) |
 | Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at socket 0 of the two-socket build and 3,000 at a member of eight; with grants, reports and probes moving on the link, 5 edges on every one of 1,149 crossings at three sockets and 965 at two with loss, bit errors and back-pressure | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`, `small.share_droop.1`, `.2`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 499 tests: 497 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 2,027 s, of which the builds took 1,070 s | `make test` |
+| Unit and top-level tests | all pass | 499 tests: 497 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,622 s, of which the builds took 940 s | `make test` |
 | Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 497 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 297 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
 | Size at the slow corner | none given | 544,738 cells (109,200 registers), 73,215.0 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +132.1 ps by the synthesis tool's own timer, in a phase lane, with wk_regs at +133.3 ps and wk_share at +149.2 ps; +529.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,182.8 ps and the droop-bypass register +1,108.4 ps by OpenSTA. The socket straps are untimed, being static | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 24 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
@@ -242,11 +242,11 @@ commit.
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
 | Coordinator's table sum within the platform budget and raises only from headroom, proof | proved | proved by k-induction at depth 4 at two sockets in 32 s, with reports, answers, sent strobes, period strobes, enables, start strobes and resets free, and the settings as the register block gives them: at their reset values after a reset edge, changed only while the coordinator is stopped, with `P` at least `2F`; assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
 | Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states, 163 and 262 s), the progress run passes (931,208 states, rumur's liveness check, 160 s), and all eight fault runs are caught in 3 to 172 s, four of them the counterexamples of the rules as first written. A first run of all eleven on one thread, beside synthesis and tests at a load average of 15 to 30, left the progress run and two fault runs undecided at the 300 s limit; those and the two runs it had not reached were run again on two threads | `make model` |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 390 s on two job slots beside the tests, the droop-bound proof the longest at 209 s and the coordinator proof 36 s | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 328 s on two job slots beside the tests, the droop-bound proof the longest at 176 s and the coordinator proof 33 s | `make formal` |
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
-clone with an empty HOME in 43 min 49 s (2,629 s) on 8 cores, on commit
-4c06472, which misses the half-hour aim (see Known issues). After that run
+clone with an empty HOME in 33 min 7 s (1,987 s) on 8 cores, on commit
+962fbee, which misses the half-hour aim (see Known issues). After that run
 only this README changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
@@ -540,22 +540,24 @@ or hang.
   times a socket in contact leaves it again and again.
 - In the capped form of the socket fill a socket of weight 0 gets no share
   above its floor even when it has a want, as the rule gives.
-- `.ci/run` takes 43 min 49 s on 8 cores, against the half-hour aim, a
+- `.ci/run` takes 33 min 7 s on 8 cores, against the half-hour aim, a
   miss after two attempts. The first run of this release's list took
   83 min 14 s beside other runs at a load average of 12 to 21, with six job
   slots for the tests, and failed on two cover points that the tests added
-  since then reach. The second, after two long multi-socket runs moved to
-  `make measure` and the tests and mutants were given all 8 cores, took
-  2,629 s on an otherwise idle machine: `make test` 2,027 s, of which the
-  nine top-level and twelve unit builds with coverage counts took 1,070 s,
-  and `make mutants` 497 s. The sharing tests add about 12 minutes, and
-  about 57% of their cycles pass before every socket is in contact, mostly
-  in the start quiet time of 66 control periods that the specification
-  fixes. Moving more of them to `make measure` would leave review findings
-  and corner cases without a test in CI, so they stay. What would bring CI
-  back within the aim is a shorter start for the harness's sockets (a
-  saved model state after the start quiet time) or fewer top-level builds
-  in CI.
+  since then reach. After two long multi-socket runs moved to
+  `make measure` and the tests and mutants were given all 8 cores, two runs
+  on an otherwise idle machine took 2,629 s (on commit 4c06472) and 1,987 s
+  (on the final commit, whose changes to the harness and the reference
+  left every test's log the same): in the faster one `make test` took
+  1,622 s, of which the nine top-level and twelve unit builds with
+  coverage counts took 940 s, and `make mutants` 297 s. The sharing tests
+  add about 12 minutes, and about 57% of their cycles pass before every
+  socket is in contact, mostly in the start quiet time of 66 control
+  periods that the specification fixes. Moving more of them to
+  `make measure` would leave review findings and corner cases without a
+  test in CI, so they stay. What would bring CI within the aim is a
+  shorter start for the harness's sockets (a saved model state after the
+  start quiet time) or fewer top-level builds in CI.
 - With two sockets `share_tx` replaces a waiting grant but cannot show the
   rule that a replaced grant keeps its place in the transmit queue, which
   needs three sockets. A request at the exact edge at which a waiting
