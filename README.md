@@ -548,7 +548,7 @@ or hang.
   `make measure` and the tests and mutants were given all 8 cores, two runs
   on an otherwise idle machine took 2,629 s (on commit 4c06472) and 1,987 s
   (on the final commit, whose changes to the harness and the reference
-  left every test's log the same): in the faster one `make test` took
+  left the logs of the 85 droop and sharing tests compared the same): in the faster one `make test` took
   1,622 s, of which the nine top-level and twelve unit builds with
   coverage counts took 940 s, and `make mutants` 297 s. The sharing tests
   add about 12 minutes, and about 57% of their cycles pass before every
