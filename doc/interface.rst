@@ -2896,7 +2896,8 @@ timestamp of the cycle that this edge ends.
 
 There are ``NUM_SOURCES = 3S + 23`` sources. The interrupt status bit of an
 event (see `Interrupts`_) is set at the edge at which the event enters its
-holding register, except for the bits below.
+holding register, or at which it is dropped because that register is full,
+except for the bits below.
 
 .. list-table::
    :header-rows: 1
@@ -2910,12 +2911,12 @@ holding register, except for the bits below.
    * - ``PHASE_LOST``
      - the edge at which the tracker loses lock (see `Lock events`_)
    * - ``SHARE_CONTACT``
-     - one edge after the edge at which the member's contact timer reaches 0
+     - the edge at which the member's contact timer reaches 0
        (``MEMBER_LOST``) or a socket of the coordinator leaves ``CONTACT``
        (``SOCKET_LEFT``)
    * - ``SHARE_FLOOR``
-     - one edge after the edge at which the coordinator takes a report that
-       raises ``FLOOR_MISMATCH``
+     - the edge at which the coordinator takes a report that raises
+       ``FLOOR_MISMATCH``
 
 Entry format
 ~~~~~~~~~~~~
