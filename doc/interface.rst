@@ -1532,10 +1532,13 @@ target, then a frequency command to its target.
 Faults
 ~~~~~~
 
-A domain enters fault when its command is not accepted within
-``DVFS_ACCEPT_TIMEOUT`` cycles of valid rising, is not answered within
-``DVFS_RESPONSE_TIMEOUT`` cycles after its transfer, or is answered with an
-error. A timeout of 0 never expires. In fault the codes are held, no command
+A domain enters fault when its command times out or is answered with an
+error. With ``DVFS_ACCEPT_TIMEOUT`` at ``T``, the accept times out at the edge
+that ends the ``T``-th cycle in which the command's valid is high and ready is
+low. With ``DVFS_RESPONSE_TIMEOUT`` at ``T``, a command that transfers at edge
+``t`` times out at edge ``t + T`` unless its answer comes at that edge or
+earlier. A timeout of 0 never expires. An error fails the command at the edge
+of its response. In fault the codes are held, no command
 is issued, ``DVFS_FAULT`` bit ``d`` is set, the ``DVFS_FAULT`` interrupt status
 is set and ``DOMAIN_STATE.CAUSE`` records the cause. A command whose accept
 timed out stays outstanding, with its valid high, until it transfers. Its
