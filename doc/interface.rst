@@ -1587,7 +1587,11 @@ A VID ``v`` supports a ratio ``r`` when some level ``l`` of the active VF table
 has ``VID[l] <= v`` and ``RATIO[l] >= r``, or ``r <= RATIO[0]``. With a
 regulator that produces no VID below ``VID[0]``, and responders that change
 their output only on an accepted command, the rules above keep every domain's
-frequency supported by its voltage at every cycle.
+frequency supported by its voltage in every cycle from the completion of the
+domain's first frequency command after a VF-table commit. A table committed
+while the sequencers are disabled can leave a domain at a VID and ratio that
+the new table does not support, and that pair holds until the domain's
+resynchronizing frequency command to ``R0`` completes after the next enable.
 
 Per-core LDO control
 --------------------
