@@ -406,7 +406,7 @@ to 0. The fault clears when ``good`` reaches ``max(GOOD_LIMIT, 1)``, and
 the missing condition, and ``FAULT_STUCK_STATUS`` likewise for the stuck
 condition. Both are sticky and cleared by software. The ``SENSE_FAULT``
 interrupt status is set at the edge at which any site enters fault. A disabled site has all
-counts and its fault at 0.
+counts and its fault at 0, and keeps its last valid code unchanged.
 
 Domain levels
 ~~~~~~~~~~~~~
@@ -465,9 +465,9 @@ every block starts and ends in the same cycle at every site.
 Spectrum input
 ~~~~~~~~~~~~~~
 
-The input of a site in a cycle is its calibrated sample ``C`` saturated to 0
-to 4,095, formed one edge after the droop comparators see it. In a cycle with
-the valid bit low the last valid calibrated sample is repeated.
+The input of a site in cycle ``m`` is the calibrated sample ``C`` of the code
+presented in cycle ``m - 3``, saturated to 0 to 4,095. When the valid bit was
+low in cycle ``m - 3``, the last valid calibrated sample is repeated.
 
 Decimated samples
 ~~~~~~~~~~~~~~~~~
@@ -3387,7 +3387,8 @@ Site ``s`` has a block at 0x1000 + 32 s.
    * - 0x010 + 32 s
      - ``SITE_STATUS``
      - RO
-     - [1:0] site level; [2] in fault; [15:4] last calibrated sample
+     - [1:0] site level; [2] in fault; [15:4] the site's spectrum input
+       (see `Spectrum input`_) in the cycle the read samples
    * - 0x800
      - ``FAULT_MISS_LIMIT``
      - RW
