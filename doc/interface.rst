@@ -2370,7 +2370,9 @@ sets and the two budgets of the cycle that the edge ends, so that a report
 never names a grant whose ``S`` its ``H`` lacks, and ``D`` takes the lower of
 the demand sum and the release 1.2 budget of that cycle.
 
-A ``GRANT`` taken at edge ``g`` acts as follows:
+A ``GRANT`` carries a ``VALUE`` of at least its own ``F``, and a grant with a
+lower ``VALUE`` is outside this specification. A ``GRANT`` taken at edge ``g``
+acts as follows:
 
 - When no grant has been applied since the start edge, or its ``SEQ``
   differs from the last applied, ``S`` becomes its ``VALUE`` at edge ``g``,
