@@ -1309,7 +1309,9 @@ input, ``C`` and the trip of the cycle before that edge:
 A limiter that does not set the budget therefore does not wind up, and it
 takes over from the present budget with no jump. While the trip holds the
 emergency level every integrator restarts from that level, and the limiters
-resume from it when the trip clears.
+resume from it when the trip clears. A read of ``CAP_INTEGRAL`` that samples
+the cycle between edges ``s + 73`` and ``s + 74`` returns a value that is not
+specified.
 
 Enabling a limiter
 ~~~~~~~~~~~~~~~~~~
@@ -2368,7 +2370,9 @@ force and the release 1.2 budget. Both are registers and are 0 in the cycle
 after reset. At every edge ``H`` takes the largest of the ``S`` that the edge
 sets and the two budgets of the cycle that the edge ends, so that a report
 never names a grant whose ``S`` its ``H`` lacks, and ``D`` takes the lower of
-the demand sum and the release 1.2 budget of that cycle.
+the demand sum and the release 1.2 budget of that cycle. While sharing is
+disabled, ``H`` and ``D`` (``SHARE_H`` and ``SHARE_D``) are not specified
+after the cycle that follows reset.
 
 A ``GRANT`` carries a ``VALUE`` of at least its own ``F``, and a grant with a
 lower ``VALUE`` is outside this specification. A ``GRANT`` taken at edge ``g``
@@ -3811,7 +3815,8 @@ DVFS region, 0x9000
    * - 0x020 + 4 d
      - ``DOMAIN_STATE``
      - RO
-     - [7:0] VID; [13:8] ratio; [16] VID known; [17] ratio known; [18] fault;
+     - [7:0] VID and [13:8] ratio, each not specified while its known bit
+       is 0; [16] VID known; [17] ratio known; [18] fault;
        [21:19] cause, 0 while not in fault; [22] command outstanding; [26:24] target level
    * - 0x100 + 8 l
      - ``VF_LEVEL``
