@@ -116,7 +116,8 @@ packed, element 0 in the least significant bits.
    * - ``i_therm_trip``
      - in
      - 1
-     - Thermal trip pin, asynchronous, active high.
+     - Thermal trip pin, asynchronous, active high. See `Clock and reset`_
+       for its minimum high time.
    * - ``o_clk_stretch``
      - out
      - 8
@@ -132,7 +133,8 @@ packed, element 0 in the least significant bits.
    * - ``i_ldo_fault``
      - in
      - NUM_CORES
-     - LDO fault per core, asynchronous, active high.
+     - LDO fault per core, asynchronous, active high. See `Clock and reset`_
+       for its minimum high time.
    * - ``o_vr_cmd_valid``
      - out
      - 8
@@ -281,7 +283,9 @@ regulator or clock generator until software enables the sequencers.
 
 The thermal trip pin passes through a two-flop synchronizer. Its value is
 readable in ``THERMAL`` three cycles after it changes. The LDO fault pins pass
-through synchronizers of the same kind (see `Per-core LDO control`_).
+through synchronizers of the same kind (see `Per-core LDO control`_). Hold
+each of these pins high for at least two ``i_clk`` periods, because a shorter
+pulse can fall between two rising edges and be missed.
 
 APB access around reset
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1630,10 +1634,11 @@ Each core ``c`` has three ports. ``o_ldo_regulate`` is high while the LDO
 regulates and low in bypass. ``o_ldo_vid`` is the setpoint, in the same VID
 code and step as the regulator's, and it is presented in bypass too.
 ``i_ldo_fault`` reports a loss of regulation or an overcurrent. It is
-asynchronous and passes through a two-flop synchronizer, so the synchronized
-value ``Y`` seen at an edge is the pin as sampled two edges earlier. A sample
-taken at a reset edge counts as 0, so a pin that is high through reset gives
-its fault edge at the edge that ends cycle 2.
+asynchronous, with the minimum high time of `Clock and reset`_, and passes
+through a two-flop synchronizer, so the synchronized value ``Y`` seen at an
+edge is the pin as sampled two edges earlier. A sample taken at a reset edge
+counts as 0, so a pin that is high through reset gives its fault edge at the
+edge that ends cycle 2.
 
 The LDO settings are the global enable, ``LDO_HEADROOM`` (``HR``),
 ``LDO_SWITCH`` (``SW``, cycles), ``LDO_VID_MIN`` (``F``),
