@@ -59,7 +59,7 @@ Ports
 
 Every port is synchronous to ``i_clk`` except ``i_therm_trip`` and
 ``i_ldo_fault``, and the straps ``i_socket_id``, ``i_socket_count`` and
-``i_share_strap``, which are static. Arrays are
+``i_share_strap``, whose timing `Straps and enable`_ gives. Arrays are
 packed, element 0 in the least significant bits.
 
 .. list-table::
@@ -2181,10 +2181,13 @@ low.
 Straps and enable
 ~~~~~~~~~~~~~~~~~
 
-``i_socket_id``, ``i_socket_count`` and ``i_share_strap`` are static straps.
-They must hold still while ``i_rst_n`` is high, and the block reads them
-directly. The straps are in error when ``i_socket_count`` is 0 or above
-``NUM_SOCKETS``, or ``i_socket_id`` is not below ``i_socket_count``.
+``i_socket_id``, ``i_socket_count`` and ``i_share_strap`` are straps, which
+the block reads directly. They must be stable from at least two ``i_clk``
+cycles before the last reset edge until ``i_rst_n`` falls again, because
+``SHARE_CTRL.ENABLE``, ``P`` and the coordinator's table, sum and held ``P``
+take their reset values from them at every reset edge. The straps are in
+error when ``i_socket_count`` is 0 or above ``NUM_SOCKETS``, or
+``i_socket_id`` is not below ``i_socket_count``.
 
 ``SHARE_CTRL.ENABLE`` enables the member and, at socket 0, the coordinator.
 It resets to 1 when ``i_share_strap`` is high and the straps are not in
