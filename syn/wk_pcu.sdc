@@ -46,7 +46,9 @@ set_load 2.0 [all_outputs]
 set_false_path -from [get_ports i_therm_trip]
 set_false_path -from [get_ports {i_ldo_fault[*]}]
 
-# The socket straps are static: the specification has them hold still while
-# i_rst_n is high, so no path from them is timed. The coordinator reads them
-# directly in its socket range, which sits on the running sum's path.
+# Leave every path from the socket straps untimed. The specification has them
+# stable from two cycles before the last reset edge until i_rst_n falls again,
+# so the sharing registers that take reset values from them load settled values
+# at the last reset edge, and the coordinator's socket range, which reads them
+# directly on the running sum's path, sees them settled while it runs.
 set_false_path -from [get_ports {i_socket_id[*] i_socket_count[*] i_share_strap}]
