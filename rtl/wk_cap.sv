@@ -23,6 +23,7 @@ module wk_cap
     input logic    i_share_enable,
 
     output budget_t                     o_budget,
+    output binding_e                    o_budget_binding,
     output budget_t                     o_local_budget,
     output logic                        o_done,
     output binding_e                    o_binding,
@@ -265,8 +266,9 @@ module wk_cap
     end
   end
 
-  assign o_budget       = budget;
-  assign o_local_budget = local_budget;
+  assign o_budget         = budget;
+  assign o_budget_binding = binding;
+  assign o_local_budget   = local_budget;
 
   // Register the binding input and mark its changes
   always_ff @(posedge i_clk) begin
@@ -373,6 +375,49 @@ module wk_cap
   endproperty
   a_limit_event :
   assert property (p_limit_event);
+
+  // The binding input beside the budget names the term the budget came from
+  property p_budget_binding_share;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_budget_binding == BIND_SHARE) |-> i_share_enable && (o_budget == i_share);
+  endproperty
+  a_budget_binding_share :
+  assert property (p_budget_binding_share);
+
+  property p_budget_binding_trip;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_budget_binding == BIND_THERMAL) |-> i_trip &&
+        (o_budget == ((i_cfg.emergency < i_ceiling) ? i_cfg.emergency : i_ceiling));
+  endproperty
+  a_budget_binding_trip :
+  assert property (p_budget_binding_trip);
+
+  property p_budget_binding_ceiling;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (o_budget_binding == BIND_CEILING) |-> !i_trip && (o_budget == i_ceiling);
+  endproperty
+  a_budget_binding_ceiling :
+  assert property (p_budget_binding_ceiling);
+
+  for (genvar lane = 0; lane < NUM_LIMITERS; lane++) begin : g_budget_binding_check
+    property p_budget_binding_lane;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        (o_budget_binding == binding_e'(lane + 1)) |-> !i_trip && counted[lane] && (o_budget == outputs[lane]);
+    endproperty
+    a_budget_binding_lane :
+    assert property (p_budget_binding_lane);
+  end
+
+  // The registered binding input is the one beside the budget an edge earlier
+  property p_budget_binding_registered;
+    @(posedge i_clk) disable iff (!i_rst_n) $past(
+        i_rst_n
+    ) |-> (o_binding == $past(
+        o_budget_binding
+    ));
+  endproperty
+  a_budget_binding_registered :
+  assert property (p_budget_binding_registered);
 `endif
 
 endmodule

@@ -238,6 +238,7 @@ module wk_pcu
   // Capping
   cap_cfg_t                                                  cap_cfg;
   budget_t                                                   budget;
+  binding_e                                                  budget_binding;
   budget_t                                                   local_budget;
   logic                                                      cap_done;
   binding_e                                                  binding;
@@ -504,13 +505,14 @@ module wk_pcu
       .i_cfg         (cap_cfg),
       .i_share       (share),
       .i_share_enable(share_enable),
-      .o_budget      (budget),
-      .o_local_budget(local_budget),
-      .o_done        (cap_done),
-      .o_binding     (binding),
-      .o_limit_event (limit_event),
-      .o_outputs     (limit_outputs),
-      .o_integral    (limit_integral)
+      .o_budget        (budget),
+      .o_budget_binding(budget_binding),
+      .o_local_budget  (local_budget),
+      .o_done          (cap_done),
+      .o_binding       (binding),
+      .o_limit_event   (limit_event),
+      .o_outputs       (limit_outputs),
+      .o_integral      (limit_integral)
   );
 
   // ------------------------------------------------------------------
@@ -742,6 +744,7 @@ module wk_pcu
       .i_therm_event         (therm_event),
       .o_cap_cfg             (cap_cfg),
       .i_budget              (budget),
+      .i_budget_binding      (budget_binding),
       .i_binding             (binding),
       .i_outputs             (limit_outputs),
       .i_integral            (limit_integral),

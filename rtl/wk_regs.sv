@@ -106,6 +106,7 @@ module wk_regs
     // Capping
     output cap_cfg_t                    o_cap_cfg,
     input  budget_t                     i_budget,
+    input  binding_e                    i_budget_binding,
     input  binding_e                    i_binding,
     input  budget_t  [NUM_LIMITERS-1:0] i_outputs,
     input  budget_t  [NUM_LIMITERS-1:0] i_integral,
@@ -647,22 +648,22 @@ module wk_regs
   );
 
   wk_regs_cap u_cap (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_sel        (region_sel[REGION_CAP]),
-      .i_offset     (addr_offset),
-      .i_wdata      (i_pwdata),
-      .i_write      (region_write[REGION_CAP]),
-      .i_read       (region_read[REGION_CAP]),
-      .o_mapped     (region_mapped[REGION_CAP]),
-      .o_write_legal(region_legal[REGION_CAP]),
-      .o_rdata      (region_rdata[REGION_CAP]),
-      .i_apply_loop (apply_loop),
-      .o_cfg        (o_cap_cfg),
-      .i_budget     (i_budget),
-      .i_binding    (i_binding),
-      .i_outputs    (i_outputs),
-      .i_integral   (i_integral)
+      .i_clk           (i_clk),
+      .i_rst_n         (i_rst_n),
+      .i_sel           (region_sel[REGION_CAP]),
+      .i_offset        (addr_offset),
+      .i_wdata         (i_pwdata),
+      .i_write         (region_write[REGION_CAP]),
+      .i_read          (region_read[REGION_CAP]),
+      .o_mapped        (region_mapped[REGION_CAP]),
+      .o_write_legal   (region_legal[REGION_CAP]),
+      .o_rdata         (region_rdata[REGION_CAP]),
+      .i_apply_loop    (apply_loop),
+      .o_cfg           (o_cap_cfg),
+      .i_budget        (i_budget),
+      .i_budget_binding(i_budget_binding),
+      .i_outputs       (i_outputs),
+      .i_integral      (i_integral)
   );
 
   wk_regs_ldo #(

@@ -19,7 +19,7 @@ module wk_regs_cap
     // Capping unit
     output cap_cfg_t                    o_cfg,
     input  budget_t                     i_budget,
-    input  binding_e                    i_binding,
+    input  binding_e                    i_budget_binding,
     input  budget_t  [NUM_LIMITERS-1:0] i_outputs,
     input  budget_t  [NUM_LIMITERS-1:0] i_integral
 );
@@ -130,7 +130,7 @@ module wk_regs_cap
       CAP_EMERGENCY: rd_value[BUDGET_W-1:0] = shadow_r.emergency;
       CAP_STATUS: begin
         rd_value[BUDGET_W-1:0]     = i_budget;
-        rd_value[BINDING_FIELD+:3] = i_binding;
+        rd_value[BINDING_FIELD+:3] = i_budget_binding;
       end
       default:       ;
     endcase
