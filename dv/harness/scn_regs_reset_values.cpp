@@ -28,7 +28,7 @@ WK_SCENARIO(regs_reset_values, "every register reads its reset value after reset
                     0xffffffff, "SITE_CAL");
     ctx.expect_read(WK_PCU_SITE_THRESH(s), 0, 0xffffffff, "SITE_THRESH");
     ctx.expect_read(WK_PCU_SITE_HYST(s), 0, 0xffffffff, "SITE_HYST");
-    // The last calibrated sample of a disabled site is left open by the map
+    // Sample field: the spectrum input, which the reference model predicts for every read
     ctx.expect_read(WK_PCU_SITE_STATUS(s), 0, 0xffff000f, "SITE_STATUS");
   }
   ctx.expect_read(WK_PCU_FAULT_MISS_LIMIT, 0, 0xffffffff, "FAULT_MISS_LIMIT");

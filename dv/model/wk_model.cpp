@@ -622,12 +622,7 @@ void Model::step_sites(const PortSample& s) {
     if (!p.config.enable) {
       t.flag[0] = t.flag[1] = false;
       t.level = 0;
-      if (t.cal_valid) t.last_cal_unsure = true;
     } else {
-      if (t.cal_valid) {
-        t.last_cal = static_cast<uint16_t>(std::clamp<int64_t>(t.cal, 0, 4095));
-        t.last_cal_unsure = false;
-      }
       if (t.cal_fault) {
         t.flag[0] = t.flag[1] = false;
       } else if (t.cal_valid) {
@@ -1461,8 +1456,7 @@ uint32_t Model::read_value(uint16_t address, const Results& results, bool* mappe
           case 0x08: return c.thresh[0] | (static_cast<uint32_t>(c.thresh[1]) << 16);
           case 0x0C: return c.hyst[0] | (static_cast<uint32_t>(c.hyst[1]) << 16);
           case 0x10:
-            if (t.last_cal_unsure) *mask = ~0xFFF0u;
-            return static_cast<uint32_t>(t.level) | (t.fault ? 4u : 0u) | (static_cast<uint32_t>(t.last_cal) << 4);
+            return static_cast<uint32_t>(t.level) | (t.fault ? 4u : 0u) | (static_cast<uint32_t>(t.spectrum) << 4);
         }
         break;
       }

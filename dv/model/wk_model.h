@@ -139,8 +139,6 @@ class Model {
     uint32_t good = 0;
     bool fault = false;
     uint16_t last_code = 0;
-    uint16_t last_cal = 0;
-    bool last_cal_unsure = false;
     uint16_t spectrum = 0;
   };
 
