@@ -219,7 +219,7 @@ commit.
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 297 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
 | Size at the slow corner | none given | 544,738 cells (109,200 registers), 73,215.0 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +132.1 ps by the synthesis tool's own timer, in a phase lane, with wk_regs at +133.3 ps and wk_share at +149.2 ps; +529.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,182.8 ps and the droop-bypass register +1,108.4 ps by OpenSTA. The socket straps are untimed, being static | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +132.1 ps by the synthesis tool's own timer, in a phase lane, with wk_regs at +133.3 ps and wk_share at +149.2 ps; +529.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,182.8 ps and the droop-bypass register +1,108.4 ps by OpenSTA. The socket straps are untimed, since the specification holds them stable around the last reset edge and while the block runs | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 24 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
 | Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | two runs, whose netlists are the same byte for byte: 927,671 cells (182,686 registers), 124,182.8 um2; -16.6 ps by the synthesis tool's own timer, a miss on 4 endpoints of the sharing coordinator's socket table, all from `i_rst_n` (a known issue); the thinnest path outside wk_share a phase lane at +45.7 ps, the CORDIC +326.9 ps, the timestamp +772.5 ps and the log's time capture +275.4 ps; +658.1 ps by OpenSTA; hold before repair -19.5 ps on 25 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sites16` |
 | Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 611,518 cells (124,373 registers), 82,493.9 um2; -12.4 ps by the synthesis tool's own timer, a miss on 9 endpoints of the sharing coordinator's socket table, all from its issue mask (a known issue); every other unit met, a phase lane at +135.2 ps; +680.9 ps by OpenSTA | `make synth SYNTH_BUILD=cores64` |
@@ -566,7 +566,9 @@ or hang.
   grant is never exercised, because socket 0 sends only grants on the port
   and every other socket only reports.
 - The socket straps are untimed in the constraints, because the
-  specification requires them to hold still while `i_rst_n` is high.
+  specification requires them to be stable from two cycles before the last
+  reset edge until `i_rst_n` falls again. The block does not check that
+  rule.
 - The protocol model keeps one frame in flight per direction and member,
   fixed demands, equal floors and 2-bit numbers. The case S-11 of the
   review needs eight probes lost in a row at 4-bit numbers, which no
