@@ -545,9 +545,11 @@ of about ``256 * log2(A**2 / 2)``.
 
 The accuracy target is set against an FFT of the input codes rather than of
 ``x``. The input cycles of a block are the ``N * R`` cycles that end
-``round(7.5 * R + 23.5)`` cycles (the decimator's delay) before the cycle of
-the block's last sample. For a block whose input over those cycles, in
-calibrated units and with its mean removed, is ``c[m]``, the reference power is
+``7 * R + 24`` cycles before the cycle of the block's last sample, so that the
+``R`` cycles of each decimated sample are centred ``7.5 * R + 23.5`` cycles
+(the decimator's delay) before that sample's cycle. For a block whose input
+over those cycles, in calibrated units and with its mean removed, is ``c[m]``,
+the reference power is
 
 ``P_ref = |(32 / R) * sum over m of c[m] * h(m) * exp(-j * 2 * pi * W * m / (R * 2**24))|**2``
 

@@ -21,10 +21,14 @@ LOBE_DB = 10.0
 FAULT_MARGIN = 1024
 
 
-def decimator_delay(ratio):
-    # Cycles from an input to the decimated sample of a steady passband tone, as specified
-    return int(math.floor(7.5 * ratio + 23.5 + 0.5))
 SETTLED_SAMPLES = 1024
+
+
+def input_lag(ratio):
+    # Cycles from the last input cycle of a group of R to its decimated sample. The
+    # decimator's delay of 7.5 R + 23.5 cycles falls on the middle of the group, so the
+    # group ends (R - 1) / 2 cycles later, 7 R + 24 cycles before the sample.
+    return 7 * ratio + 24
 
 
 def tone_word(amplitude):
@@ -144,7 +148,7 @@ def main():
 
         # The reference takes the input cycles that reached the block's samples, so that lines
         # within one window width of each other keep the relative phases the bins saw
-        source_first = first - decimator_delay(ratio)
+        source_first = first - input_lag(ratio)
         segment = [s for s in run.segments if s[0] <= block["end"]][-1:]
         if segment and (segment[0][0] > source_first or segment[0][1] != ratio):
             segment = []
