@@ -137,7 +137,7 @@ void ShareRef::reset(const PortSample& s) {
   pending_coord_ = ShareCoordEvents();
   fresh_coord_ = ShareCoordEvents();
   event_.reset();
-  irq_events_ = irq_next_ = 0;
+  irq_events_ = 0;
   cycle_ = 0;
 }
 
@@ -279,8 +279,7 @@ void ShareRef::edge(const PortSample& s, const Inputs& in) {
   if (!reset_seen_) reset(s);
   cycle_ = in.cycle;
   event_.reset();
-  irq_events_ = irq_next_;
-  irq_next_ = 0;
+  irq_events_ = 0;
 
   // Load the first pending event into the holding register
   if (in.event_ready) {
@@ -311,8 +310,8 @@ void ShareRef::edge(const PortSample& s, const Inputs& in) {
   pending_coord_.left |= fresh_coord_.left;
   pending_coord_.reclaimed |= fresh_coord_.reclaimed;
   pending_coord_.mismatch |= fresh_coord_.mismatch;
-  if (fresh_coord_.left) irq_next_ |= kIrqContact;
-  if (fresh_coord_.mismatch) irq_next_ |= kIrqFloor;
+  if (fresh_coord_.left) irq_events_ |= kIrqContact;
+  if (fresh_coord_.mismatch) irq_events_ |= kIrqFloor;
   fresh_coord_ = ShareCoordEvents();
 
   // Outputs the link must keep
@@ -370,7 +369,7 @@ void ShareRef::edge(const PortSample& s, const Inputs& in) {
       applied_ = false;
       state_ = kLost;
       pending_lost_ = true;
-      irq_next_ |= kIrqContact;
+      irq_events_ |= kIrqContact;
     }
 
     // Epoch report

@@ -189,7 +189,6 @@ class ShareRef {
   ShareCoordEvents fresh_coord_;
   std::optional<Event> event_;
   uint16_t irq_events_ = 0;
-  uint16_t irq_next_ = 0;
 
   std::vector<std::string> messages_;
   uint64_t reports_checked_ = 0;
