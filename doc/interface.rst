@@ -556,9 +556,20 @@ the reference power is
 with ``h(m)`` the window value of the decimated sample that cycle ``m``
 belongs to (1 without the window), computed in double precision, and the bin
 word must be within 0.25 dB (21 LSB) of ``256 * log2(P_ref / N**2) + K`` for a
-tone in the passband at least 20 dB above the floor. The alignment matters
-where several lines fall within one window width of a bin, because their
-relative phases then set the power.
+tone in the passband at least one bin spacing (``1 / N`` of the output rate)
+above DC and 20 dB above the floor. The floor of a bin is the power of the same
+transform over the input less its tones, plus that over the block mean, so it
+includes the supply level's leakage.
+
+The alignment matters where several lines reach a bin, because their relative
+phases then set its power. With the window off, every line of the block also
+reaches a bin through the side lobes of the rectangular window, and the
+``N``-point transform of ``x`` weights another line, and its image, differently
+from ``P_ref``. The target therefore holds for a bin with the window off only
+where every other line is at least 10 dB below the bin's tone. A line 6 to
+14 dB above the tone can move the bin by up to 0.29 dB from ``P_ref`` at ``N``
+from 64 to 256 (``make test``, ``tb_spectrum.14``). With the window on, the
+same bins read within 0.08 dB at ``N`` = 64.
 
 Results
 ~~~~~~~

@@ -201,13 +201,19 @@ def main():
             present = [r for r in results if r is not None]
             word_list = [r[0] for r in present]
             refs = reference_power(codes, ratio, length, window, word_list)
+
+            # Floor: the codes less their tones, plus the supply level's leakage, which
+            # is the same transform of the block mean
             floors = reference_power(codes - signal, ratio, length, window, word_list)
+            floors += reference_power(np.full(count, codes.mean()), ratio, length, window,
+                                      word_list, remove_mean=False)
             for result, ref, floor in zip(present, refs, floors):
                 word, power, ok, tag = result
                 expected = reference_word(ref, length, window)
                 frequency = word / float(1 << 24)
                 near = [a for f, a in tones.get(site, [])
-                        if PASSBAND[0] <= f <= PASSBAND[1] and abs(float(f) - frequency) * length <= 0.5]
+                        if PASSBAND[0] <= f <= PASSBAND[1] and f * length >= 1
+                        and abs(float(f) - frequency) * length <= 0.5]
                 if site in quiet:
                     amplitude, margin = quiet[site]
                     limit = tone_word(amplitude) - margin / LSB_DB

@@ -41,7 +41,7 @@ def hann_per_cycle(block, ratio):
     return np.sin(np.pi * n / block) ** 2
 
 
-def reference_power(codes, ratio, block, window, words):
+def reference_power(codes, ratio, block, window, words, remove_mean=True):
     """P_ref of every word over one block of N x R calibrated input samples
 
     The block mean is removed first: the decimator removes the supply level, and
@@ -51,7 +51,7 @@ def reference_power(codes, ratio, block, window, words):
     codes = np.asarray(codes, dtype=np.float64)
     if codes.size != block * ratio:
         raise ValueError(f"expected {block * ratio} samples, got {codes.size}")
-    signal = codes - codes.mean()
+    signal = codes - codes.mean() if remove_mean else codes
     if window:
         signal = signal * hann_per_cycle(block, ratio)
     spectrum = None
