@@ -745,6 +745,10 @@ scenarios program the same path through the registers.
      - Full-scale tones over 4,096 samples with the accumulator assertions on
    * - ``tb_spectrum.13``
      - Tones off the bin grid with the window off (a known issue)
+   * - ``tb_spectrum.14``
+     - Tones off the bin grid with a second line from 20 dB below to 20 dB
+       above them, window off at ``N`` = 64 to 256 and on at 64 (a known
+       issue)
    * - ``spectrum_tones``, ``spectrum_commit``, ``spectrum_reprogram``,
        ``spectrum_apply_edges``
      - Accuracy at every build, refused writes while a commit is pending,
