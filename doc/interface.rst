@@ -4297,8 +4297,8 @@ core, domain or level.
      - ``i_start``, ``i_power_short``, ``i_power_long``, ``i_current_avg``,
        ``i_trip``, ``i_ceiling``, ``i_cfg``, ``i_share``,
        ``i_share_enable``
-     - ``o_budget``, ``o_local_budget``, ``o_done``, ``o_binding``,
-       ``o_limit_event``, ``o_outputs``, ``o_integral``
+     - ``o_budget``, ``o_budget_binding``, ``o_local_budget``, ``o_done``,
+       ``o_binding``, ``o_limit_event``, ``o_outputs``, ``o_integral``
    * - ``wk_share``
      - ``i_socket_id``, ``i_socket_count``, ``i_enable``,
        ``i_enable_reset``, ``i_cfg``, ``i_period_strobe``, ``i_pass_start``,
@@ -4340,6 +4340,9 @@ shows the ratio in force on ``o_ratio``, which is what ``wk_phase`` uses.
 
 ``wk_cap`` forms ``o_local_budget``, the release 1.2 budget, and
 ``o_budget``, its minimum with ``i_share`` while ``i_share_enable`` is high.
+``o_budget_binding`` is the binding input of ``o_budget`` in the same cycle,
+which ``CAP_STATUS`` shows, and ``o_binding`` is the same value one edge
+later, which times the limit event and gives its log data.
 ``wk_alloc`` shows on ``o_pass_budget`` the budget that the pass in progress
 sampled (that of the last pass when idle), and on ``o_demand_sum`` the sum
 of the cores' demands ``d`` of the pass whose grants are in force, which
