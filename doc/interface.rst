@@ -562,9 +562,9 @@ transform over the input less its tones, plus that over the block mean, so it
 includes the supply level's leakage.
 
 The alignment matters where several lines reach a bin, because their relative
-phases then set its power. With the window off, every line of the block also
-reaches a bin through the side lobes of the rectangular window, and the
-``N``-point transform of ``x`` weights another line, and its image, differently
+phases then set its power. With the window off, a line off the bin's grid also
+reaches the bin through the side lobes of the rectangular window, and the
+``N``-point transform of ``x`` weights such a line, and its image, differently
 from ``P_ref``. The target therefore holds for a bin with the window off only
 where every other line is at least 10 dB below the bin's tone. A line 6 to
 14 dB above the tone can move the bin by up to 0.29 dB from ``P_ref`` at ``N``
