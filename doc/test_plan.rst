@@ -937,6 +937,15 @@ Telemetry and capping
        starts in that cycle must use that budget. The limiter enabled under
        a binding one must step from the ceiling to an output between the
        budget and the ceiling, and its integrator must take the budget
+   * - ``cap_status_pair``
+     - ``CAP_STATUS`` read at a member socket with the first access cycle
+       at each cycle from three before to three after an edge that changes
+       the binding input: the edges that set and clear a thermal trip, the
+       edges at which a grant moves ``S`` above and below the local budget,
+       and the edge at which a contact timeout lowers ``S`` below it. Both
+       fields must equal the budget and binding input that the capping model
+       gives for the cycle the read samples. It runs at the default and
+       ``small`` builds
    * - ``cap_step_mixed``
      - A load step with a load, weight, minimum and requested level per
        domain. Every allocation pass is compared with the reference
