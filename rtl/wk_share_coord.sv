@@ -108,6 +108,7 @@ module wk_share_coord
   timer_t                              loss_limit_r;
   timer_t                              quiet_limit_r;
   platform_t                           floor_total_r;
+  share_t                              floor_r;
 
   // Table and status as the cycle reads them
   share_entry_t   [   NUM_SOCKETS-1:0] entry;
@@ -185,7 +186,10 @@ module wk_share_coord
 
   // Convert the settings, which hold still while the coordinator runs. At a
   // reset edge the register block resets too, so the settings' reset values
-  // are taken, not the inputs of the cycle that the edge ends.
+  // are taken, not the inputs of the cycle that the edge ends. Reports,
+  // reclaims and grants take F from a local copy, which keeps the register
+  // block's flop off the report path. F is locked while the coordinator runs,
+  // so the copy equals it in every cycle that they act.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       retry_limit_r <= period_cycles(PERIODS_W'(SHARE_RETRY_RESET));
@@ -193,11 +197,13 @@ module wk_share_coord
       quiet_limit_r <= period_cycles(PERIODS_W'(SHARE_TIMEOUT_RESET) +
                                      PERIODS_W'(QUIET_EXTRA_PERIODS));
       floor_total_r <= floor_total_reset;
+      floor_r       <= FLOOR_RESET;
     end else begin
       retry_limit_r <= period_cycles(PERIODS_W'(i_cfg.retry));
       loss_limit_r  <= period_cycles(PERIODS_W'(i_cfg.loss));
       quiet_limit_r <= period_cycles(PERIODS_W'(i_cfg.timeout) + PERIODS_W'(QUIET_EXTRA_PERIODS));
       floor_total_r <= floor_total(i_socket_count, i_cfg.floor_value);
+      floor_r       <= i_cfg.floor_value;
     end
   end
 
@@ -326,16 +332,16 @@ module wk_share_coord
 
   // Judge the report
   assign report_answer = report.ack && issued_r[sel] && (report.seq == sel_entry.seq);
-  assign report_mismatch = (report.floor_value != i_cfg.floor_value);
+  assign report_mismatch = (report.floor_value != floor_r);
 
   always_comb begin
-    report_top = i_cfg.floor_value;
+    report_top = floor_r;
     if (report.floor_value > report_top) report_top = report.floor_value;
     if (report.hold > report_top) report_top = report.hold;
   end
 
-  assign reclaim_value = (sel_entry.report_seen && (sel_entry.report_floor > i_cfg.floor_value)) ?
-      sel_entry.report_floor : i_cfg.floor_value;
+  assign reclaim_value = (sel_entry.report_seen && (sel_entry.report_floor > floor_r)) ?
+      sel_entry.report_floor : floor_r;
 
   // Raise from the headroom. The candidates are formed side by side so that
   // the table update stays one cycle.
@@ -371,7 +377,7 @@ module wk_share_coord
         grant_value = sel_entry.target;
       end
       OP_PROBE: begin
-        grant_value = i_cfg.floor_value;
+        grant_value = floor_r;
       end
       OP_RETRY: begin
         grant_value = last_value_r[sel];
@@ -642,7 +648,7 @@ module wk_share_coord
       if (run && issue) begin
         o_grant.socket <= SOCKET_W'(sel);
         o_grant.value <= grant_value;
-        o_grant.floor_value <= i_cfg.floor_value;
+        o_grant.floor_value <= floor_r;
         o_grant.timeout <= i_cfg.timeout;
         o_grant.seq <= grant_seq;
       end
@@ -749,6 +755,10 @@ module wk_share_coord
   // Every START socket inside the start quiet time
   a_start_quiet :
   assert property (@(posedge i_clk) !run || (in_start == '0) || start_quiet);
+
+  // The copy of F equal to F while running
+  a_floor_copy :
+  assert property (@(posedge i_clk) !run || (floor_r == i_cfg.floor_value));
 
   // Per socket, while running
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_check
