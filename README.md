@@ -193,10 +193,10 @@ commit.
 | Predicted request on a domain without a locked mask site | none | none, checked by `stretch_duty` and by an assertion in wk_phase at every edge of every run | `make test` |
 | Lock through a DVFS voltage step, a settings change of the tracked bin, and a tone between two bins whose flags trade places | lock kept, alignment within its figure (architecture, Phase-aligned clock stretching) | lock kept with no lost event through a 384-code step down and up at 6.25 MHz, with the stretch in force at 100% of minima after each step; kept through a new word committed to the tracked bin and through a glide between two bins | `make test` (`phase_dvfs_step`, `phase_bin_reprogram`, `phase_bin_between`) |
 | LDO headroom against a first droop on the 37.5 MHz, Q 6 package PDN, the LDO rails coupled to it | with `LDO_HEADROOM` at the dropout plus the depth the droop reaches before the edge-5 bypass, no LDO fault; one code less, the dropout faults, stalls, is logged and interrupts | depth at the rail before the edge-5 bypass 1.62 codes (8.1 mV) at 32 cores, 1.60 at 4 and 1.66 at 64 (package R scaled by 32 over the cores), the deepest of the droop, 2 cycles after the load step; at headroom 4 (dropout 2 plus 2) every regulating lane holds its setpoint with 0.34 to 0.40 codes to spare, bypasses at edge 5 and never faults; at headroom 3 the lanes at trim 3 (3 of 4, 1 of 1, 7 of 8) drop out from the crossing's sample by up to 0.66 codes, fault at edge 3 and stall 12 edges, each logged, with the interrupt; the per-core rule judged every core at every edge. Measured on commit e901932, whose LDO unit is that of release 1.1 | `make test` (`ldo_rail_hold`, `ldo_rail_dropout`) |
-| Bin power against a NumPy transform of the same codes, tones 20 dB above the floor | within 0.25 dB at every block length and ratio | worst 0.204 dB (N = 64), 0.157 (128), 0.088 (256), 0.088 (512), 0.086 (1,024), 0.080 (2,048), 0.079 (4,096); per ratio 0.095 to 0.204 dB, worst at R = 4 | `make test` (`tb_spectrum.1` to `.8`) |
-| The same, every block length at every even ratio | as above | worst 0.204 dB over 71,553 bin results | `make measure` (`tb_spectrum.21` to `.24`) |
-| Full-scale tones over 4,096 samples | no overflow | no accumulator assertion fired; worst tone bin 0.206 dB | `make test` (`tb_spectrum.12`) |
-| Tone at 62.5 MHz at R = 4, beside an equal 37.5 MHz tone | no bin raised, 37.5 MHz bin within 0.25 dB | every folded bin at least 40 dB under an equal passband tone (7.8 dB of margin at the top level); 37.5 MHz bin 0.104 dB | `make test` (`tb_spectrum.11`, `spectrum_fold`) |
+| Bin power against a NumPy transform of the same codes, whose groups of R input cycles are centred on the decimator's delay (the block's input cycles end 7 R + 24 cycles before its last sample), tones at least one bin spacing above DC and 20 dB above the floor, the block mean's leakage counted in the floor | within 0.25 dB at every block length and ratio | worst 0.143 dB (N = 64), 0.116 (128), 0.080 (256), 0.080 (512), 0.080 (1,024), 0.077 (2,048), 0.077 (4,096); per ratio 0.079 to 0.143 dB, worst at R = 32; window off 0.143 dB, on 0.077 dB; wideband words within 0.248 dB | `make test` (`tb_spectrum.1` to `.8`) |
+| The same, every block length at every even ratio | as above | worst 0.141 dB over 71,053 bin results (N = 64, R = 10), against the same reference | `make measure` (`tb_spectrum.21` to `.24`) |
+| Full-scale tones over 4,096 samples | no overflow | no accumulator assertion fired; worst tone bin 0.139 dB | `make test` (`tb_spectrum.12`) |
+| Tone at 62.5 MHz at R = 4, beside an equal 37.5 MHz tone | no bin raised, 37.5 MHz bin within 0.25 dB | every folded bin at least 40 dB under an equal passband tone (7.8 dB of margin at the top level); 37.5 MHz bin 0.077 dB in the unit testbench and 0.104 dB at the top level | `make test` (`tb_spectrum.11`, `spectrum_fold`) |
 | Ripple at a Q 6 resonance at 37.5 MHz, damping on against off, same seed | at least 6 dB lower, activity cut at most 15% | 46.89 to 13.45 mV p-p, 10.85 dB, no activity cut; site flagged 60 us (5.9 blocks) after the loop starts | `make test` (`resonance.11`) |
 | The same at other resonances, Q and ratios | as above | Q 3: 9.32 dB; Q 10: 11.74 dB; 25 MHz: 11.77 dB; 15 MHz at R = 8: 23.47 dB; 8 MHz at R = 16: 22.03 dB with 4.6% cut; N = 256: 10.13 dB. With throttled work lost (no backlog): 3.37 dB with 19.1% cut, a miss | `make measure` (`resonance.21` to `.28`) |
 | Short-window average after a load step, 1 ms window | within 3% of the limit within ten windows | 180 W: inside after 1.75 windows, peak +6.86%, final -0.14%; 150 W: 2.00 windows, peak +12.30%, final +0.08%; 220 W from load 0.3: 1.00 window, peak +2.78%, final -0.16% | `make measure` (`cap-step.3` to `.5`) |
@@ -590,13 +590,31 @@ or hang.
   and `ldo_rail_dropout` is scaled by 32 over the core count, so that every
   build sees a droop of about 1.6 codes, and only one droop shape is tested.
   No directed test has a dropout that starts after the crossing.
-- With the window off at N = 64 and 128, bins near a tone off the bin grid at
-  0.40 of the output rate read up to 0.40 dB from the reference
-  (`tb_spectrum.13`, which fails). The reference transforms N x R input
-  samples and so rejects the tone's negative-frequency image far more strongly
-  than any N-point transform of decimated samples can, and an ideal design
-  differs from it by up to 0.47 dB there. With the window on the difference is
-  under 0.003 dB.
+- With the window off at N = 64, the bin 0.4 of a spacing from a tone off
+  the bin grid at 0.40 of the output rate reads 0.271 dB from the reference
+  at R = 4 (`tb_spectrum.13`, which fails). The reference transforms N x R
+  input samples and so rejects the tone's negative-frequency image far more
+  strongly than any N-point transform of decimated samples can, and an ideal
+  design differs from it by up to 0.24 dB there.
+- With the window off, the bins of a tone read up to 0.29 dB from the
+  reference where a second line 6 to 14 dB stronger lies elsewhere in the
+  passband (`tb_spectrum.14`, which fails, at N = 64 to 256), by the same
+  mechanism. The specification's "Bin power" holds the target only where
+  every other line is at least 10 dB below the tone, which the requirement's
+  sentence does not say. With the window on every such bin read within
+  0.071 dB.
+- The requirement's accuracy target is not held for tones within one bin
+  spacing of DC, and between one and two spacings only where the block
+  mean's leakage is 20 dB below the bin. Measured with the window off and
+  on at N = 64: up to 2.10 and 3.64 dB inside one spacing, 0.69 and
+  1.78 dB between one and two; at N = 128, 0.58 and 0.76 dB between one
+  and two spacings (no passband tone lies inside one). These were probe
+  runs of the spectrum testbench scored by the project's reference scripts,
+  not committed tests. The specification's target counts only tones at
+  least one spacing above DC, with that leakage in the floor, and with
+  that floor the test list's grid checks 46,369 bins in place of 46,593.
+  The wideband word read up to 2.97 dB from its reference in the same
+  probe runs.
 - The damping target depends on the core model. With throttled work held in a
   backlog of eight cycles it is met with a wide margin. With every throttled
   share of work lost (`resonance.28` in `make measure`, which fails) damping
