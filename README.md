@@ -881,3 +881,16 @@ or hang.
   edge checks the exact edges. `ldo_empty` checks that empty domains hold a
   held VID of 255 and issue no commands, which they also do with LDO control
   off.
+- Several rules of the specification that are stated exactly have no test
+  that drives them to their edge, although the reference model follows
+  each: the edges at which `SHARE_CONTACT` and `SHARE_FLOOR` set their
+  interrupt status (no test enables bits 13 or 14), the cycles in which a
+  DVFS accept or response timeout meets its answer, a status bit set again
+  by an event dropped at a full holding register, a site disabled and
+  enabled again with `STUCK_LIMIT` set, and a domain left unsupported by a
+  VF table committed while the sequencers are disabled, whose check
+  excuses the domain but does not ask for support from the completion of
+  its first frequency command. The cycle-based harness cannot drive a pin
+  pulse shorter than two clock periods or a strap change inside the
+  setup time of the last reset edge. No check flags a grant whose
+  `VALUE` is below its own `F`.
