@@ -51,7 +51,7 @@ void sweep(Context& ctx, const SpectrumTap& tap, const Boundaries& boundaries, i
   const bool done = poll(ctx, WK_PCU_SWEEP_CMD, 1, 0, (static_cast<uint64_t>(count) * dwell + 4) * kBlockCycles);
   ctx.check(done, "sweep still running after %d blocks", count * dwell + 4);
 
-  // Counted blocks end at B(2) to B(count * dwell + 1); block n's input codes end the decimator's delay before B(n)
+  // Counted blocks end at B(2) to B(count * dwell + 1), each in the cycle of its last sample
   const auto& points = ctx.model.resdet().sweep_points();
   const int blocks = count * dwell;
   ctx.check(points.size() == static_cast<size_t>(blocks), "%zu counted results, expected %d", points.size(), blocks);
@@ -67,7 +67,7 @@ void sweep(Context& ctx, const SpectrumTap& tap, const Boundaries& boundaries, i
     ctx.check(p.word == word && static_cast<int64_t>(p.cycle) == boundary + kResultDelay,
               "block B(%lld): word 0x%06x in cycle %llu, expected 0x%06x in cycle %lld", static_cast<long long>(n),
               p.word, static_cast<unsigned long long>(p.cycle), word, static_cast<long long>(boundary + kResultDelay));
-    const std::vector<double> codes = tap.ending_at(site, boundary - spectrum_decimator_delay(kDecim), span);
+    const std::vector<double> codes = tap.ending_at(site, boundary - spectrum_reference_lead(kDecim), span);
     reference[i] = spectrum_ref_word(codes.data(), codes.size(), kDecim, kBlockLog, false, word);
     floor_word = std::max(floor_word, spectrum_ref_word(codes.data(), codes.size(), kDecim, kBlockLog, false, far_word));
   }

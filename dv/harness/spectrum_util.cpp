@@ -79,7 +79,7 @@ void SpectrumTap::attach(Context& ctx) {
     }
     if (!s.rst_n) return;
 
-    // Spectrum input: the calibrated code saturated to the 12-bit range, the last one held while invalid
+    // Calibrate the code, saturated to the 12-bit range, the last one held while invalid
     const size_t slot = count_ % kDepth;
     for (int site = 0; site < kNumSites; ++site) {
       if (s.sense_valid[site]) {

@@ -38,16 +38,22 @@ double spectrum_ref_power(const double* cal, size_t count, int ratio, int block_
 // Power word of P_ref, unrounded: 256 log2(P_ref / N^2), plus 512 with the window on
 double spectrum_ref_word(const double* cal, size_t count, int ratio, int block_log, bool window, uint32_t word);
 
-// Cycles from an input to the decimated sample of a steady passband tone, as specified. Take the
-// reference over the N x R inputs that end this many cycles before the block's last sample where
-// several lines share a window width, so that their relative phases are the ones the bins saw.
-inline int spectrum_decimator_delay(int ratio) { return static_cast<int>((15 * ratio + 47 + 1) / 2); }
+// Cycles from a sense code to the spectrum input it becomes
+constexpr int kSpectrumInputDelay = 3;
+
+// Cycles from the last code of a block's reference input to the cycle of the block's last sample.
+// The reference's N x R input cycles end 7 R + 24 cycles before that sample, which centres each
+// group of R on the decimator's delay of 7.5 R + 23.5 cycles, and each input cycle holds the code
+// presented three cycles earlier. Where several lines share a window width, their relative phases
+// are then the ones the bins saw.
+inline int spectrum_reference_lead(int ratio) { return 7 * ratio + 24 + kSpectrumInputDelay; }
 
 // Wideband word expected from the input: 256 log2(E / N) with E the block's energy of x,
 // taking x as 32 times the input less its mean
 double spectrum_ref_wide_word(const double* cal, size_t count, int block_log);
 
-// Every site's spectrum input, calibrated in double precision from the SITE_CAL writes it saw
+// Every site's sense codes by the DUT cycle that presented them, calibrated in double precision
+// from the SITE_CAL writes the tap saw
 class SpectrumTap {
  public:
   static constexpr size_t kDepth = 4096 * 64;
@@ -55,7 +61,7 @@ class SpectrumTap {
   void attach(Context& ctx);
   // The count samples that end with the last sampled cycle, oldest first
   std::vector<double> last(int site, size_t count) const;
-  // The count samples that end with the sample of DUT cycle `cycle`
+  // The count calibrated codes that end with the one presented in DUT cycle `cycle`
   std::vector<double> ending_at(int site, int64_t cycle, size_t count) const;
   int64_t newest_cycle() const { return newest_; }
 
