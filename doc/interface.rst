@@ -571,6 +571,8 @@ where every other line is at least 10 dB below the bin's tone. A line 6 to
 from 64 to 256 (``make test``, ``tb_spectrum.14``). With the window on, the
 same bins read within 0.08 dB at ``N`` = 64.
 
+.. _Bin results:
+
 Results
 ~~~~~~~
 
@@ -1965,7 +1967,7 @@ In a cycle, with the values before the edge that ends it:
   flagged bin with the highest average (see `Averages`_), the lowest index on
   a tie. The site is flagged when any bin is.
 - The word of bin ``k`` is the word carried by that bin's last result (see
-  `Results`_), 0 before the first one. ``R`` is the ratio that the
+  `Bin results`_), 0 before the first one. ``R`` is the ratio that the
   decimator uses in the cycle (see `Decimated samples`_).
 - ``BLOCK_LOG`` is the block length in force in the cycle (see `Blocks`_
   and ``SPEC_ACTIVE``).
