@@ -175,7 +175,7 @@ level, and three assertions of the telemetry and resonance units. The rows of `m
 commit c0503b1 and were not run again for release 1.3, except its sharing
 runs, which were run on the final RTL with the runner of `make measure`,
 without coverage counts, on a machine loaded by other runs (all ten pass). The rows of synthesis, layout, equivalence and the
-gate-level test are from the final RTL unless the row names another
+gate-level test are from commit 1aa0c53 unless the row names another
 commit.
 
 | Figure | Requirement | Measured | Target |
@@ -218,20 +218,20 @@ commit.
 | Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
 | Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 297 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
-| Size at the slow corner | none given | 544,738 cells (109,200 registers), 73,215.0 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +132.1 ps by the synthesis tool's own timer, in a phase lane, with wk_regs at +133.3 ps and wk_share at +149.2 ps; +529.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,182.8 ps and the droop-bypass register +1,108.4 ps by OpenSTA. The socket straps are untimed, since the specification holds them stable around the last reset edge and while the block runs | `make synth` |
-| Hold slack, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), on 24 paths from flip-flops into the RAM macros' address, write data and write enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
-| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | two runs, whose netlists are the same byte for byte: 927,671 cells (182,686 registers), 124,182.8 um2; -16.6 ps by the synthesis tool's own timer, a miss on 4 endpoints of the sharing coordinator's socket table, all from `i_rst_n` (a known issue); the thinnest path outside wk_share a phase lane at +45.7 ps, the CORDIC +326.9 ps, the timestamp +772.5 ps and the log's time capture +275.4 ps; +658.1 ps by OpenSTA; hold before repair -19.5 ps on 25 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sites16` |
-| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 611,518 cells (124,373 registers), 82,493.9 um2; -12.4 ps by the synthesis tool's own timer, a miss on 9 endpoints of the sharing coordinator's socket table, all from its issue mask (a known issue); every other unit met, a phase lane at +135.2 ps; +680.9 ps by OpenSTA | `make synth SYNTH_BUILD=cores64` |
-| Hold slack of the 64-core build, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 21 paths, all into RAM macro pins (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
-| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 534,760 cells (105,898 registers), 71,349.0 um2; +27.0 ps by the synthesis tool's own timer, in the CORDIC, wk_share +65.6 ps; the log's read pointer, which missed by 77.0 ps from `i_psel` before commit 5059c3f, +208.8 ps; +517.3 ps by OpenSTA; hold before repair -13.8 ps on 22 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 136,753 cells and the 2 RAM macros at 41.7% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 201,209 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +236.6 ps, total 0; ports timed against the integrator's registers, worst input path +246.9 ps; +175.3 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +7.0 ps, total 0 (+39.5 ps at WC); worst output path +50.8 ps; +5.0 ps at 4 cores, 2 sites and 8 bins (+32.8 ps at WC) | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 128,994 cells, 1,536 s on three threads under a load average of 11 to 15 | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 136,755 cells with the 2 RAM macros, 165 s on three threads | `make equiv` (`equiv-routed`) |
-| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 201,211 cells with the 2 RAM macros, 254 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
-| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On the final RTL: the top (508 cells), wk_share (22,118), wk_regs (44,340), wk_telem (12,493), wk_resdet (21,356) and wk_cap (6,060, which holds the telemetry multiplier), all equivalent in 97 s of proofs. The other 9 units, whose RTL is the same in commit 5059c3f and the final RTL, were proved on 5059c3f with the rest, 15 netlists of 527,360 cells equivalent in 1,060 s, wk_goertzel (215,489 cells) the longest at 743 s | `make equiv` (`equiv-default`) |
+| Size at the slow corner | none given | 535,277 cells (109,222 registers), 72,453.1 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +108.6 ps by the synthesis tool's own timer, in a phase lane, with wk_share at +146.9 ps and wk_regs at +282.4 ps; +555.2 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,240.2 ps and the droop-bypass register +1,120.7 ps by OpenSTA. The socket straps are untimed, since the specification holds them stable around the last reset edge and while the block runs | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
+| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | 922,677 cells (182,708 registers), 123,604.3 um2; -82.8 ps by the synthesis tool's own timer, a miss on 15 endpoints, all bits of the sharing coordinator's running sum and all from socket 2's loss-run flag (a known issue); the thinnest path outside wk_share a phase lane at +18.7 ps, the CORDIC +297.5 ps, the timestamp +688.2 ps and the log's time capture +344.9 ps; +647.9 ps by OpenSTA; hold before repair -13.8 ps on 23 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sites16` |
+| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 600,358 cells (124,468 registers), 81,738.0 um2; +92.5 ps by the synthesis tool's own timer, in a phase lane, wk_share +226.6 ps; +664.6 ps by OpenSTA | `make synth SYNTH_BUILD=cores64` |
+| Hold slack of the 64-core build, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 23 paths, all into RAM macro pins (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
+| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 520,597 cells (105,920 registers), 70,546.0 um2; +16.8 ps by the synthesis tool's own timer, in the sharing coordinator's running sum; the CORDIC +344.9 ps; +601.3 ps by OpenSTA; hold before repair -13.8 ps on 23 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 137,658 cells and the 2 RAM macros at 41.8% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 205,868 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +217.6 ps, total 0; ports timed against the integrator's registers, worst input path +235.5 ps; +231.4 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +4.9 ps, total 0 (+37.2 ps at WC); worst output path +60.6 ps; +5.6 ps at 4 cores, 2 sites and 8 bins (+37.9 ps at WC) | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 126,346 cells, 195 s on three threads under a load average of 8 to 15 | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 137,660 cells with the 2 RAM macros, 104 s on three threads | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 205,870 cells with the 2 RAM macros, 129 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On commit 1aa0c53 the four whose RTL differs from commit efa2580: the top (507 cells), wk_share (22,250), wk_regs (44,427) and wk_cap (6,098, which holds the telemetry multiplier), all equivalent in 31 s of proofs. wk_telem (12,493 cells) and wk_resdet (21,356), whose RTL is the same byte for byte in commits efa2580 and 1aa0c53, were proved on efa2580. The other 9 units, whose RTL is the same byte for byte in commits 5059c3f and 1aa0c53, were proved on 5059c3f with the rest, 15 netlists of 527,360 cells equivalent in 1,060 s, wk_goertzel (215,489 cells) the longest at 743 s | `make equiv` (`equiv-default`; on 1aa0c53 its proofs `default_top`, `default_share`, `default_regs` and `default_cap` alone) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs, the link's valid and start-of-frame among them, low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, the link data among them, with the LDO fault pins toggled during reset; reset values of 14 registers, of the phase region and of `SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS` correct, 0xE000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 176 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes after 176 cycles, the routed netlist of 4 cores, 1 site and 2 bins | `make gate-routed` |
 | Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.4% of line points (1,256 of 1,264, Verilator counting a block of statements as one point) and 99.0% of branch points (1,333 of 1,346) over the 497 tests that passed, every unit at or above 96.6% of branches; wk_share alone 166 of 169 lines (98.2%) and 233 of 238 branches (97.9%), wk_phase 73 of 74 and 112 of 116, wk_ldo 15 of 15 and 18 of 18; 97 of 97 cover points hit, the 20 of sharing among them; the generated tables and the unreachable points of `dv/coverage/exclusions.txt` excluded, each with its reason | `make coverage` |
@@ -250,7 +250,7 @@ clone with an empty HOME in 33 min 7 s (1,987 s) on 8 cores, on commit
 only this README changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
-the final RTL of release 1.3 (commit efa2580). The tool builds for 1,950 ps and its timer checks the constraints'
+commit 1aa0c53. The tool builds for 1,950 ps and its timer checks the constraints'
 2,500 ps. The flat netlist names registers by unit but not the other cells,
 so the registers are counted by the names of the netlist's flip-flops. The
 synchronizers of the thermal trip pin (2) and of the LDO fault pins (64) and
@@ -258,21 +258,21 @@ the top level (1) hold the other 67.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 44,768 | +161.6 ps, magnitude engines +220.2 ps |
-| wk_decim | 12,774 | +234.8 ps |
-| wk_regs | 10,909 | +133.3 ps |
-| wk_phase | 7,850 | +132.1 ps |
-| wk_alloc | 7,668 | +401.0 ps |
-| wk_resdet | 5,879 | +406.3 ps |
-| wk_damp | 5,728 | +454.8 ps |
-| wk_share | 5,144 | +149.2 ps |
-| wk_sense | 2,840 | +388.3 ps |
-| wk_telem | 2,414 | +308.3 ps |
-| wk_cap | 1,152 | +324.0 ps |
-| wk_ldo | 928 | +552.4 ps |
-| wk_dvfs | 600 | +338.8 ps |
-| wk_droop | 400 | +439.5 ps |
-| wk_timebase | 79 | +764.1 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 44,768 | +151.6 ps, magnitude engines +149.5 ps |
+| wk_decim | 12,774 | +218.7 ps |
+| wk_regs | 10,909 | +282.4 ps |
+| wk_phase | 7,850 | +108.6 ps |
+| wk_alloc | 7,668 | +412.9 ps |
+| wk_resdet | 5,879 | +221.3 ps |
+| wk_damp | 5,728 | +295.4 ps |
+| wk_share | 5,166 | +146.9 ps |
+| wk_sense | 2,840 | +356.2 ps |
+| wk_telem | 2,414 | +279.1 ps |
+| wk_cap | 1,152 | +291.2 ps |
+| wk_ldo | 928 | +632.3 ps |
+| wk_dvfs | 600 | +404.0 ps |
+| wk_droop | 400 | +495.8 ps |
+| wk_timebase | 79 | +701.8 ps |
 
 ## Layout
 
@@ -280,7 +280,7 @@ the top level (1) hold the other 67.
 tests (NUM_CORES 4, NUM_SITES 1, NUM_BINS 2) at the constraints' 2,500 ps and
 takes it through the stock OpenROAD-flow-scripts flow for ASAP7: floorplan,
 placement, clock tree, routing and the merged GDS, with the two RAM macros.
-The default build is 544,738 cells after synthesis, far past one layout run,
+The default build is 535,277 cells after synthesis, far past one layout run,
 while the reduced build keeps every unit and the top level with fewer cores,
 sites and bins. Every size uses the same settings (syn/config.mk) and
 constraints (syn/wk_pcu.sdc). The check reads the final DEF for unrouted nets,
@@ -305,42 +305,42 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 129,071 (27,010) | 190,111 (39,528) |
-| Cells after layout, beside 2 RAM macros | 136,753 | 201,209 |
-| Cell area | 19,507.6 um2 | 28,838.9 um2 |
-| Core area, utilization | 48,481.4 um2, 41.7% | 70,945.0 um2, 41.7% |
+| Cells after synthesis (registers) | 129,698 (27,032) | 193,594 (39,550) |
+| Cells after layout, beside 2 RAM macros | 137,658 | 205,868 |
+| Cell area | 19,573.7 um2 | 29,240.0 um2 |
+| Core area, utilization | 48,576.6 um2, 41.8% | 71,796.1 um2, 41.7% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +236.6 ps (0) | +175.3 ps (0) |
-| Worst hold slack at BC (total) | +7.0 ps (0) | +5.0 ps (0) |
-| Hold slack at WC, setup slack at BC | +39.5 ps, +988.3 ps | +32.8 ps, +996.6 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +246.9 ps, +918.5 ps | +282.0 ps, +937.3 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +83.4 ps, +50.8 ps | +90.3 ps, +52.8 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 324.9 to 347.2 ps, 171.7 to 184.8 ps | 354.0 to 379.4 ps, 191.8 to 210.1 ps |
-| Held VID into the sequencer decision, setup at WC, hold at BC | +1,456.7 ps, +121.1 ps | +1,450.6 ps, +131.8 ps |
-| LDO droop-bypass register, setup at WC, hold at BC | +694.5 ps, +39.5 ps | +619.3 ps, +37.1 ps |
-| I/O pins, on pin slots | 693 on 9,288 | 704 on 11,208 |
-| Hold buffers | 1,951 | 3,032 |
-| Run time on 3 threads, synthesis and layout | 58 s and 611 s | 123 s and 909 s |
+| Worst setup slack at WC (total) | +217.6 ps (0) | +231.4 ps (0) |
+| Worst hold slack at BC (total) | +4.9 ps (0) | +5.6 ps (0) |
+| Hold slack at WC, setup slack at BC | +37.2 ps, +989.5 ps | +37.9 ps, +989.8 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +235.5 ps, +991.4 ps | +263.7 ps, +939.5 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +72.1 ps, +60.6 ps | +91.1 ps, +50.8 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 333.9 to 362.7 ps, 171.5 to 196.1 ps | 351.8 to 379.9 ps, 187.7 to 205.9 ps |
+| Held VID into the sequencer decision, setup at WC, hold at BC | +1,494.7 ps, +117.1 ps | +1,601.1 ps, +114.6 ps |
+| LDO droop-bypass register, setup at WC, hold at BC | +722.8 ps, +45.4 ps | +664.2 ps, +53.2 ps |
+| I/O pins, on pin slots | 693 on 9,296 | 704 on 11,276 |
+| Hold buffers | 2,726 | 2,954 |
+| Run time on 3 threads, synthesis and layout | 34 s and 275 s | 31 s and 322 s |
 
-Both columns are from the final RTL of release 1.3 (commit efa2580), whose
-sharing unit is laid out whole at both sizes, because NUM_SOCKETS stays at
-8. Run times were taken on a shared machine under a load average of 11 to
-15. The worst setup path lies in a phase tracker's loop filter at the small
-size and in a magnitude engine at the larger one. The worst hold path at BC
-lies in the CORDIC at the small size and in a resonance detector lane at
-the larger one. At WC the worst output hold path of the larger size runs
-from the snapshot RAM to `o_prdata[23]`, +41.8 ps. On commit 5059c3f the
-same path missed by 3.4 ps and failed that layout's check, because the
+Both columns are from commit 1aa0c53, whose sharing unit is laid out whole
+at both sizes, because NUM_SOCKETS stays at 8. Run times were taken on a
+shared machine under a load average of 8 to 15. The worst setup path lies
+in a magnitude engine at the small size and in a Goertzel recursion
+pipeline at the larger one. The worst hold path at BC lies in a resonance
+detector lane at both sizes. At WC the worst output hold path runs from the
+snapshot RAM to `o_prdata`, +54.2 ps at the small size and +39.8 ps at the
+larger one (`o_prdata[17]`). On commit 5059c3f the
+same path of the larger size missed by 3.4 ps and failed that layout's check, because the
 port hold clock followed a later clock tree there (376.9 to 410.8 ps at
 WC), so this margin depends on the tree that layout builds. Each layout
 holds every phase tracker of its size, one at the small size and two at the
 larger one. At 4 cores every domain has at most one lane, so these layouts
 time the held VID without a minimum. The LDO paths are far from the worst:
-the held VID reaches the sequencers' decision registers with about 1.45 ns
-to spare at WC, and the droop-bypass register of `o_ldo_regulate` with
-about 0.6 ns. After synthesis, where the minimum takes four lanes a domain
-at 32 cores and eight at 64, the held VID has 1,182.8 ps to spare at
-32 cores. With the ports timed against the clock at i_clk instead, the
+the held VID reaches the sequencers' decision registers with about 1.5 to
+1.6 ns to spare at WC, and the droop-bypass register of `o_ldo_regulate`
+with about 0.66 to 0.72 ns. After synthesis, where the minimum takes four
+lanes a domain at 32 cores and eight at 64, the held VID has 1,240.2 ps
+to spare at 32 cores. With the ports timed against the clock at i_clk instead, the
 release 1.2 layouts took 12,308 and 10,918 hold buffers, most of them on
 the input paths.
 
@@ -387,33 +387,33 @@ in dv/coverage/exclusions.txt. The test plan lists the figures.
 Each line below was reread for release 1.3. None is a known data corruption
 or hang.
 
-- The 16-site and 64-core builds miss the clock by the synthesis tool's own
-  timer on the final RTL, both in the sharing coordinator's socket table
-  (`make synth SYNTH_BUILD=sites16`, `SYNTH_BUILD=cores64`). At 16 sites
-  two runs, whose netlists are the same byte for byte, read -16.6 ps on
-  4 endpoints, every one from `i_rst_n`, which carries the 750 ps input
-  budget and then fans out through two buffer stages to the table's next
-  state, because the table's reset value depends on the straps. At
-  64 cores the run reads -12.4 ps on 9 endpoints from the coordinator's
-  issue mask through the choice of operation. OpenSTA gives the same
-  netlists +658.1 and +680.9 ps. The default build reads +132.1 ps and the
-  two-socket build +27.0 ps. On commit 5059c3f, before this release's
-  fixes to the coordinator's reset and start, the 16-site build read
-  -1.1 ps into the coordinator's sum and the 64-core build +72.2 ps, so
-  both attempts at 16 sites in this release missed. The best figure of the
-  two attempts is -1.1 ps, on commit 5059c3f, and the final RTL reads
-  -16.6 ps in both of its runs. The paths that missed
-  at 16 sites in release 1.2 now meet the clock with room: the timestamp
-  +772.5 ps, the log's time capture +275.4 ps and the CORDIC +326.9 ps, and
-  the thinnest path outside the sharing unit is a phase lane at +45.7 ps.
-  The fix is to give the socket table a reset value that does not depend
-  on the straps, with the floor applied at the start edge, and to register
-  the coordinator's choice of operation; neither was made in this release.
-- Before any hold repair, 24 paths of the default build (21 at 64 cores,
-  22 at two sockets and 25 at 16 sites) from flip-flops into the RAM
-  macros' address, write data and write enable pins miss hold at the fast
-  corner by up to 13.7 ps (13.8 ps at two sockets), and by up to 19.5 ps at
-  16 sites (`make synth`, OpenSTA with an ideal clock, which lists them in
+- The 16-site build misses the clock by the synthesis tool's own timer on
+  commit 1aa0c53 (`make synth SYNTH_BUILD=sites16`): -82.8 ps on 15
+  endpoints, every one a bit of the sharing coordinator's running sum and
+  every one from socket 2's loss-run flag (`loss_run_r[2]`). OpenSTA gives
+  the same netlist +647.9 ps. On the same commit the 64-core build, which
+  missed by 12.4 ps on commit efa2580, meets the clock by that timer with
+  +92.5 ps, the default build with +108.6 ps and the two-socket build with
+  +16.8 ps, the last in the coordinator's sum. Each of the three attempts at
+  16 sites in this release missed: -1.1 ps into the coordinator's sum on
+  commit 5059c3f, before this release's fixes to the coordinator's reset
+  and start, which is the best figure of the three, -16.6 ps on 4
+  endpoints from `i_rst_n` into the socket table on commit efa2580, and
+  -82.8 ps on commit 1aa0c53. The default build took two attempts after
+  commit efa2580. With the pairing of the budget and the binding input in
+  `CAP_STATUS` alone (commit 6f510c2) it missed by 26.1 ps, from the
+  register block's `SHARE_FLOOR` flop into the coordinator's sum, and with
+  the coordinator's own registered copy of the floor added (commit 1aa0c53)
+  it meets. The paths that missed at 16 sites in release 1.2 meet the clock
+  with room on commit 1aa0c53: the timestamp +688.2 ps, the log's time
+  capture +344.9 ps and the CORDIC +297.5 ps, and the thinnest path outside
+  the sharing unit is a phase lane at +18.7 ps. No fix for the coordinator's
+  sum at 16 sites was made in this release.
+- Before any hold repair, 23 paths of the default build, and 23 each at
+  64 cores, two sockets and 16 sites, from flip-flops into the RAM macros'
+  address, write data and enable pins miss hold at the fast corner by up to
+  13.8 ps (13.7 ps at 64 cores) on commit 1aa0c53 (`make synth`,
+  OpenSTA with an ideal clock, which lists them in
   `sta_FF.log`). The macros' libraries ask 50 ps of hold on those pins, and
   with an ideal clock and the 20 ps hold margin these paths of about 56 ps
   fall short. `make synth` builds no clock tree and repairs no hold. No path
@@ -443,10 +443,9 @@ or hang.
   timers without a register, and the coordinator's event outputs are not
   registered. The seven counters of the sharing region are written out arm
   by arm, the assertion guard is repeated in six files, and the socket count
-  times `F` is formed in two places. On commit 5059c3f the coordinator's sum
-  was the worst path of wk_share in every build synthesized. On the final
-  RTL the 16-site and 64-core builds miss in the socket table instead (see
-  above).
+  times `F` is formed in two places. On commit 1aa0c53, as on commit 5059c3f,
+  the coordinator's sum is the worst path of wk_share in every build
+  synthesized, and the 16-site build misses there (see above).
 - The random-state case of `share_reset_one_edge` showed that three
   assertions of release 1.0 (the telemetry multiplier's product, the
   telemetry period start and the resonance lane's changed-average checks)
@@ -646,7 +645,7 @@ or hang.
   change, which touched neither unit. On release 1.2 the default build reads
   +120.4 ps, with the timebase at +178.6 ps, and OpenSTA without wires gives
   +594.6 ps.
-- The layout runs at reduced sizes only. The default build (544,738 cells) is
+- The layout runs at reduced sizes only. The default build (535,277 cells on commit 1aa0c53) is
   synthesized and timed by `make synth` but not laid out, and so is the
   64-core build (`make synth SYNTH_BUILD=cores64`). The LDO paths are
   therefore timed after layout at 4 cores only, where every domain has at
@@ -660,16 +659,16 @@ or hang.
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
   with the macro's own clock arrival. The alignment hooks into the stock
   flow's timing repair, and `make pnr` stops if the flow lacks it.
-- Hold slack after layout is thin (+7.0 ps and +5.0 ps at BC at the two
-  sizes on the final RTL of release 1.3), with a hold uncertainty of 20 ps
+- Hold slack after layout is thin (+4.9 ps and +5.6 ps at BC at the two
+  sizes on commit 1aa0c53), with a hold uncertainty of 20 ps
   against 50 ps for setup. At WC the snapshot RAM's output path to
   `o_prdata` failed the larger layout's check by 3.4 ps on commit 5059c3f
-  and passes by +41.8 ps on the final RTL, a change that comes from the
+  and passes by +39.8 ps on commit 1aa0c53, a change that comes from the
   built clock tree, not from the path, so a later layout can miss it again.
   The port timing leaves the RAM macros out of the port clock latency,
   which the tree clocks about 250 ps before the latest flip-flop. The run
-  on the final RTL of release 1.3 took 1,951 and 3,032 hold buffers, the
-  one on commit 5059c3f 3,053 and 4,209, that
+  on commit 1aa0c53 took 2,726 and 2,954 hold buffers, the one on commit
+  efa2580 1,951 and 3,032, the one on commit 5059c3f 3,053 and 4,209, that
   on the final RTL of release 1.2 1,572 and 3,154, that
   of release 1.1 2,059 and 2,255, a run
   one RTL change earlier 1,595 and 2,910, the run on the final RTL of
