@@ -163,17 +163,24 @@ describes the options and plant models.
 ## Measured results
 
 Figures from the default build unless a row says otherwise, with the make
-target that measured each. The final RTL of release 1.3 is commit efa2580.
-The rows of `make test`, lint, mutants, coverage and the proofs as a whole
-are from the run of `.ci/run` given below the table, and the sharing rows
-from the logs of its tests. The phase rows were measured on commit
+target that measured each. The RTL is that of commit 1aa0c53: release 1.3
+(commit efa2580) with `CAP_STATUS` pairing the budget and the binding input
+of one cycle, and the sharing coordinator taking the floor from a copy of
+its own. The rows of the test count, lint, mutants, coverage and the proofs
+as a whole are from the run of `.ci/run` given below the table. The five-cycle
+and sharing rows of `make test` are from the logs of release 1.3's run of
+`.ci/run` on commit 962fbee and were not read again from this run's logs.
+The spectrum rows come from runs of their tests against the reference as it
+now stands. The phase rows were measured on commit
 5059c3f by running the named tests alone, the top-level ones at the default
 build unless the row names another. The RTL commits after 5059c3f change
 only the sharing coordinator, the sharing register region, the wiring of
 the coordinator's start through the register file, wk_share and the top
-level, and three assertions of the telemetry and resonance units. The rows of `make measure` were run for release 1.2 on
+level, and three assertions of the telemetry and resonance units, and
+after efa2580 the capping unit's binding output to the status read and the
+coordinator's floor copy. The rows of `make measure` were run for release 1.2 on
 commit c0503b1 and were not run again for release 1.3, except its sharing
-runs, which were run on the final RTL with the runner of `make measure`,
+runs, which were run on the RTL of efa2580 with the runner of `make measure`,
 without coverage counts, on a machine loaded by other runs (all ten pass). The rows of synthesis, layout, equivalence and the
 gate-level test are from commit 1aa0c53 unless the row names another
 commit.
