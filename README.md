@@ -221,10 +221,10 @@ commit.
 | A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut; 36.17 at eight sockets (`make measure`, `small.share_contact.11`) | `make test` (`small.share_contact.1` to `.3`) |
 | Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at socket 0 of the two-socket build and 3,000 at a member of eight; with grants, reports and probes moving on the link, 5 edges on every one of 1,149 crossings at three sockets and 965 at two with loss, bit errors and back-pressure | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`, `small.share_droop.1`, `.2`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 499 tests: 497 passed, and `tb_spectrum.13` and `sites1.phase_damp_unlock.2` failed as known issues, built and run with coverage counts in 1,622 s, of which the builds took 940 s | `make test` |
+| Unit and top-level tests | all pass | 502 tests: 499 passed, and `tb_spectrum.13`, `tb_spectrum.14` and `sites1.phase_damp_unlock.2` failed as known issues, built with an empty compiler cache and run with coverage counts in 2,126 s, beside the sign-off runs for the first 20 minutes | `make test` |
 | Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 297 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 385 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
 | Size at the slow corner | none given | 535,277 cells (109,222 registers), 72,453.1 um2 | `make synth` |
 | Setup slack at 2.5 ns, slow corner | no negative slack | +108.6 ps by the synthesis tool's own timer, in a phase lane, with wk_share at +146.9 ps and wk_regs at +282.4 ps; +555.2 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,240.2 ps and the droop-bypass register +1,120.7 ps by OpenSTA. The socket straps are untimed, since the specification holds them stable around the last reset edge and while the block runs | `make synth` |
 | Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
@@ -241,7 +241,7 @@ commit.
 | Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On commit 1aa0c53 the four whose RTL differs from commit efa2580: the top (507 cells), wk_share (22,250), wk_regs (44,427) and wk_cap (6,098, which holds the telemetry multiplier), all equivalent in 31 s of proofs. wk_telem (12,493 cells) and wk_resdet (21,356), whose RTL is the same byte for byte in commits efa2580 and 1aa0c53, were proved on efa2580. The other 9 units, whose RTL is the same byte for byte in commits 5059c3f and 1aa0c53, were proved on 5059c3f with the rest, 15 netlists of 527,360 cells equivalent in 1,060 s, wk_goertzel (215,489 cells) the longest at 743 s | `make equiv` (`equiv-default`; on 1aa0c53 its proofs `default_top`, `default_share`, `default_regs` and `default_cap` alone) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs, the link's valid and start-of-frame among them, low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, the link data among them, with the LDO fault pins toggled during reset; reset values of 14 registers, of the phase region and of `SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS` correct, 0xE000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 176 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes after 176 cycles, the routed netlist of 4 cores, 1 site and 2 bins | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.4% of line points (1,256 of 1,264, Verilator counting a block of statements as one point) and 99.0% of branch points (1,333 of 1,346) over the 497 tests that passed, every unit at or above 96.6% of branches; wk_share alone 166 of 169 lines (98.2%) and 233 of 238 branches (97.9%), wk_phase 73 of 74 and 112 of 116, wk_ldo 15 of 15 and 18 of 18; 97 of 97 cover points hit, the 20 of sharing among them; the generated tables and the unreachable points of `dv/coverage/exclusions.txt` excluded, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.4% of line points (1,256 of 1,264, Verilator counting a block of statements as one point) and 99.0% of branch points (1,333 of 1,346) over the 499 tests that passed, every unit at or above 96.6% of branches; wk_share alone 166 of 169 lines (98.2%) and 233 of 238 branches (97.9%), wk_phase 73 of 74 and 112 of 116, wk_ldo 15 of 15 and 18 of 18; 97 of 97 cover points hit, the 20 of sharing among them; the generated tables and the unreachable points of `dv/coverage/exclusions.txt` excluded, each with its reason | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge, with a free predicted request per domain; stretch is proved to be the level-2 term ORed with the previous edge's prediction, and every domain crossed at level 2 to be stretched within the bound; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
 | Phase tracker requests and error, proof | proved | on one lane with every input free, by k-induction at depth 6: a request only from a tracker that is locked and was active (enabled, site enabled, no sensor fault), and the normalized error `e` within -2**15 to 2**15 - 1; covers reach a request and `e` = -2**15; the same checks pass in simulation on three seeds | `make formal` (`phase`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
@@ -249,12 +249,14 @@ commit.
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
 | Coordinator's table sum within the platform budget and raises only from headroom, proof | proved | proved by k-induction at depth 4 at two sockets in 32 s, with reports, answers, sent strobes, period strobes, enables, start strobes and resets free, and the settings as the register block gives them: at their reset values after a reset edge, changed only while the coordinator is stopped, with `P` at least `2F`; assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
 | Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states, 163 and 262 s), the progress run passes (931,208 states, rumur's liveness check, 160 s), and all eight fault runs are caught in 3 to 172 s, four of them the counterexamples of the rules as first written. A first run of all eleven on one thread, beside synthesis and tests at a load average of 15 to 30, left the progress run and two fault runs undecided at the 300 s limit; those and the two runs it had not reached were run again on two threads | `make model` |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 328 s on two job slots beside the tests, the droop-bound proof the longest at 176 s and the coordinator proof 33 s | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 633 s on two job slots beside the tests, the droop-bound proof the longest at 349 s and the coordinator proof 69 s | `make formal` |
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
-clone with an empty HOME in 33 min 7 s (1,987 s) on 8 cores, on commit
-962fbee, which misses the half-hour aim (see Known issues). After that run
-only this README changed.
+clone with an empty HOME in 43 min 12 s (2,592 s) on 8 cores, on commit
+755f591, which misses the half-hour aim (see Known issues). The sign-off
+runs of commit 1aa0c53 shared the machine for its first 20 minutes, at a
+load average of 13 to 16. After that run only this README and a
+cross-reference label in the specification changed.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 commit 1aa0c53. The tool builds for 1,950 ps and its timer checks the constraints'
@@ -546,8 +548,9 @@ or hang.
   times a socket in contact leaves it again and again.
 - In the capped form of the socket fill a socket of weight 0 gets no share
   above its floor even when it has a want, as the rule gives.
-- `.ci/run` takes 33 min 7 s on 8 cores, against the half-hour aim, a
-  miss after two attempts. The first run of this release's list took
+- `.ci/run` takes 33 min 7 s on 8 cores on an otherwise idle machine
+  (commit 962fbee) and took 43 min 12 s on commit 755f591 beside the
+  sign-off runs, against the half-hour aim, a miss after two attempts. The first run of this release's list took
   83 min 14 s beside other runs at a load average of 12 to 21, with six job
   slots for the tests, and failed on two cover points that the tests added
   since then reach. After two long multi-socket runs moved to
