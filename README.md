@@ -614,16 +614,15 @@ or hang.
   0.071 dB.
 - The requirement's accuracy target is not held for tones within one bin
   spacing of DC, and between one and two spacings only where the block
-  mean's leakage is 20 dB below the bin. Measured with the window off and
-  on at N = 64: up to 2.10 and 3.64 dB inside one spacing, 0.69 and
-  1.78 dB between one and two; at N = 128, 0.58 and 0.76 dB between one
-  and two spacings (no passband tone lies inside one). These were probe
-  runs of the spectrum testbench scored by the project's reference scripts,
-  not committed tests. The specification's target counts only tones at
-  least one spacing above DC, with that leakage in the floor, and with
-  that floor the test list's grid checks 46,369 bins in place of 46,593.
-  The wideband word read up to 2.97 dB from its reference in the same
-  probe runs.
+  mean's leakage is 20 dB below the bin. There the error is set by the
+  leakage of the supply level into the bin, so it depends on the tone's
+  amplitude and phase against that level and has no bound. The
+  specification's target counts only tones at least one spacing above DC,
+  with that leakage in the floor, and with that floor the test list's grid
+  checks 46,369 bins in place of 46,593. The wideband word read up to
+  2.97 dB from its reference in probe runs of the spectrum testbench with
+  such tones, scored by the project's reference scripts, not committed
+  tests.
 - The damping target depends on the core model. With throttled work held in a
   backlog of eight cycles it is met with a wide margin. With every throttled
   share of work lost (`resonance.28` in `make measure`, which fails) damping
