@@ -32,22 +32,14 @@ module wk_share_coord
     output logic                [NUM_SOCKETS-1:0] o_mismatch
 );
 
-  localparam int SLOT_W = (NUM_SOCKETS > 1) ? $clog2(NUM_SOCKETS) : 1;
   localparam int COUNT_MAX = (1 << UNANSWERED_W) - 1;
   localparam int PERIODS_W = SHARE_PERIODS_W + 1;
+  localparam int ROOM_W = PLATFORM_W + 2;
 
   typedef logic [SHARE_TIMER_W-1:0] timer_t;
   typedef logic [UNANSWERED_W-1:0] unanswered_t;
-
-  typedef enum logic [2:0] {
-    OP_NONE,
-    OP_REPORT,
-    OP_RECLAIM,
-    OP_DECREASE,
-    OP_PROBE,
-    OP_RAISE,
-    OP_RETRY
-  } op_e;
+  typedef logic [NUM_SOCKETS-1:0] socket_mask_t;
+  typedef logic [ROOM_W-1:0] room_t;
 
   // Periods to cycles, x * 4,000 = x * 4,096 - x * 64 - x * 32
   function automatic timer_t period_cycles(input logic [PERIODS_W-1:0] periods);
@@ -64,19 +56,108 @@ module wk_share_coord
     return total;
   endfunction
 
-  // Lowest set bit of a socket mask
-  function automatic logic [SLOT_W-1:0] first_socket(input logic [NUM_SOCKETS-1:0] mask);
-    logic [SLOT_W-1:0] index;
-    index = '0;
+  // Lowest set bit of a socket mask, as a mask
+  function automatic socket_mask_t first_hot(input socket_mask_t mask);
+    socket_mask_t hot;
+    hot = '0;
     for (int socket = NUM_SOCKETS - 1; socket >= 0; socket--) begin
-      if (mask[socket]) index = SLOT_W'(socket);
+      if (mask[socket]) hot = socket_mask_t'(1) << socket;
+    end
+    return hot;
+  endfunction
+
+  // Socket number of a mask with at most one bit set
+  function automatic socket_t hot_socket(input socket_mask_t hot);
+    socket_t index;
+    index = '0;
+    for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
+      if (hot[socket]) index = index | SOCKET_W'(socket);
     end
     return index;
   endfunction
 
+  // Carry out of every bit of a sum, by a Sklansky prefix over the bits'
+  // generate and propagate terms. Written as plain operators, the sums and
+  // compares of the choice came out of synthesis as chains of full adders
+  // without margin, so they write out their carries in log2(ROOM_W) levels.
+  function automatic room_t prefix_carry(input room_t generate_in, input room_t propagate_in);
+    room_t carry;
+    room_t propagate;
+    carry = generate_in;
+    propagate = propagate_in;
+    for (int level = 0; (1 << level) < ROOM_W; level++) begin
+      for (int index = 0; index < ROOM_W; index++) begin
+        if (((index >> level) & 1) != 0) begin
+          carry[index] = carry[index] | (propagate[index] & carry[((index>>level)<<level)-1]);
+          propagate[index] = propagate[index] & propagate[((index>>level)<<level)-1];
+        end
+      end
+    end
+    return carry;
+  endfunction
+
+  // Sum of two words and a carry in, modulo 2**ROOM_W
+  function automatic room_t fast_add(input room_t augend, input room_t addend,
+                                     input logic carry_in);
+    room_t generate_bits;
+    room_t propagate_bits;
+    room_t carry;
+    generate_bits = augend & addend;
+    propagate_bits = augend ^ addend;
+    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
+    carry = prefix_carry(generate_bits, propagate_bits) << 1;
+    carry[0] = carry_in;
+    return propagate_bits ^ carry;
+  endfunction
+
+  // Unsigned compare, from the carry out of a + ~b
+  function automatic logic fast_greater(input room_t left, input room_t right);
+    room_t carry;
+    carry = prefix_carry(left & ~right, ~(left ^ right));
+    return carry[ROOM_W-1];
+  endfunction
+
+  // a + b + c + carry_in, with the three words reduced to two by one row of
+  // full adders
+  function automatic room_t add_three(input room_t first, input room_t second, input room_t third,
+                                      input logic carry_in);
+    room_t sum_bits;
+    room_t carry_bits;
+    sum_bits = first ^ second ^ third;
+    carry_bits = (first & second) | (first & third) | (second & third);
+    return fast_add(sum_bits, carry_bits << 1, carry_in);
+  endfunction
+
+  // a + b + c + d + carry_low + carry_in, by two rows of full adders, the
+  // first row's carries taking carry_low into their free low bit
+  function automatic room_t add_four(input room_t first, input room_t second, input room_t third,
+                                     input room_t fourth, input logic carry_low,
+                                     input logic carry_in);
+    room_t sum_bits;
+    room_t carry_bits;
+    room_t shifted;
+    sum_bits = first ^ second ^ third;
+    carry_bits = (first & second) | (first & third) | (second & third);
+    shifted = (carry_bits << 1) | room_t'(carry_low);
+    carry_bits = (sum_bits & shifted) | (sum_bits & fourth) | (shifted & fourth);
+    sum_bits = sum_bits ^ shifted ^ fourth;
+    return fast_add(sum_bits, carry_bits << 1, carry_in);
+  endfunction
+
+  // Largest of a report's H and F and the coordinator's F, from compares made
+  // side by side
+  function automatic share_t report_largest(input share_t hold, input share_t floor_value,
+                                            input share_t floor_copy);
+    if (fast_greater(room_t'(hold), room_t'(floor_copy)) &&
+        fast_greater(room_t'(hold), room_t'(floor_value))) begin
+      return hold;
+    end
+    return fast_greater(room_t'(floor_value), room_t'(floor_copy)) ? floor_value : floor_copy;
+  endfunction
+
   // Run control
   logic                                run;
-  logic           [   NUM_SOCKETS-1:0] in_count;
+  socket_mask_t                        in_count;
   platform_t                           floor_total_reset;
 
   // Table and its per-socket timers
@@ -84,12 +165,27 @@ module wk_share_coord
   share_t         [   NUM_SOCKETS-1:0] last_value_r;
   timer_t         [   NUM_SOCKETS-1:0] sent_timer_r;
   timer_t         [   NUM_SOCKETS-1:0] loss_timer_r;
-  logic           [   NUM_SOCKETS-1:0] loss_run_r;
-  logic           [   NUM_SOCKETS-1:0] newest_sent_r;
-  logic           [   NUM_SOCKETS-1:0] issued_r;
-  logic           [   NUM_SOCKETS-1:0] heard_r;
+  socket_mask_t                        loss_run_r;
+  socket_mask_t                        newest_sent_r;
+  socket_mask_t                        issued_r;
+  socket_mask_t                        heard_r;
   platform_t                           sum_r;
   platform_t                           held_r;
+
+  // Timer limits, compared one edge ahead
+  timer_t         [   NUM_SOCKETS-1:0] sent_step;
+  timer_t         [   NUM_SOCKETS-1:0] loss_step;
+  socket_mask_t                        loss_start;
+  timer_t         [   NUM_SOCKETS-1:0] sent_timer_next;
+  timer_t         [   NUM_SOCKETS-1:0] loss_timer_next;
+  socket_mask_t                        retry_expired_next;
+  socket_mask_t                        quiet_expired_next;
+  socket_mask_t                        loss_expired_next;
+  timer_t                              start_timer_next;
+  socket_mask_t                        retry_expired_r;
+  socket_mask_t                        quiet_expired_r;
+  socket_mask_t                        loss_expired_r;
+  logic                                start_expired_r;
 
   // Run state
   logic                                start_quiet_r;
@@ -97,16 +193,16 @@ module wk_share_coord
   logic                                mismatch_seen_r;
   logic           [SHARE_EPOCHS_W-1:0] epochs_r;
   share_periods_t                      strobe_count_r;
-  logic           [   NUM_SOCKETS-1:0] copy_contact_r;
-  logic           [   NUM_SOCKETS-1:0] copy_out_r;
-  logic           [   NUM_SOCKETS-1:0] issue_first_r;
-  logic           [   NUM_SOCKETS-1:0] issue_second_r;
-  logic           [   NUM_SOCKETS-1:0] drop_pending_r;
+  socket_mask_t                        copy_contact_r;
+  socket_mask_t                        copy_out_r;
+  socket_mask_t                        issue_first_r;
+  socket_mask_t                        issue_second_r;
+  socket_mask_t                        drop_pending_r;
 
-  // Settings in cycles
-  timer_t                              retry_limit_r;
-  timer_t                              loss_limit_r;
-  timer_t                              quiet_limit_r;
+  // Settings in cycles, as the registers take them at the next edge
+  timer_t                              retry_limit_next;
+  timer_t                              loss_limit_next;
+  timer_t                              quiet_limit_next;
   platform_t                           floor_total_r;
   share_t                              floor_r;
 
@@ -119,22 +215,26 @@ module wk_share_coord
   logic           [SHARE_EPOCHS_W-1:0] epochs;
 
   // Socket conditions
-  logic           [   NUM_SOCKETS-1:0] in_contact;
-  logic           [   NUM_SOCKETS-1:0] in_out;
-  logic           [   NUM_SOCKETS-1:0] in_start;
-  logic           [   NUM_SOCKETS-1:0] loss_due;
-  logic           [   NUM_SOCKETS-1:0] reclaim_due;
-  logic           [   NUM_SOCKETS-1:0] retry_due;
-  logic           [   NUM_SOCKETS-1:0] held_due;
-  logic           [   NUM_SOCKETS-1:0] sent_now;
+  socket_mask_t                        in_contact;
+  socket_mask_t                        in_out;
+  socket_mask_t                        in_start;
+  socket_mask_t                        loss_due;
+  socket_mask_t                        reclaim_due;
+  socket_mask_t                        retry_due;
+  socket_mask_t                        held_ready;
+  socket_mask_t                        sent_now;
   logic                                start_expired;
+  logic                                below_platform;
   logic                                epoch;
 
   // Reports
   logic                                report_valid;
   share_report_t                       report;
-  logic                                report_answer;
+  socket_mask_t                        report_hot;
+  socket_mask_t                        report_answer;
   logic                                report_mismatch;
+  share_t                              port_top;
+  share_t                              loop_top;
   share_t                              report_top;
 
   // Fill
@@ -145,30 +245,76 @@ module wk_share_coord
   share_t         [   NUM_SOCKETS-1:0] copy_demand;
   weight_t        [   NUM_SOCKETS-1:0] copy_weight;
 
-  // Operation of the cycle
-  op_e                                 op;
-  logic           [        SLOT_W-1:0] sel;
-  logic           [        SLOT_W-1:0] first_sel;
-  logic           [        SLOT_W-1:0] second_sel;
+  // Epoch issue
+  socket_mask_t                        first_next;
+  socket_mask_t                        second_next;
+  socket_mask_t                        probe_ready;
+  socket_mask_t                        lower_ready;
+  socket_mask_t                        raise_ready;
   logic                                first_issue;
   logic                                first_probe;
   logic                                first_defer;
   logic                                second_issue;
-  share_entry_t                        sel_entry;
-  share_t                              reclaim_value;
-  platform_t                           headroom;
-  logic           [         SHARE_W:0] rise;
-  logic                                rise_fits;
-  share_t                              committed_nxt;
-  platform_t                           sum_nxt;
-  share_t                              grant_value;
-  logic                                grant_held;
+
+  // Operation of the cycle, one socket at most
+  logic                                take_report;
+  logic                                take_reclaim;
+  logic                                take_first;
+  logic                                take_second;
+  logic                                take_retry;
+  logic                                take_held;
+  logic                                op_report;
+  logic                                op_reclaim;
+  logic                                op_decrease;
+  logic                                op_probe;
+  logic                                op_raise;
+  logic                                op_retry;
   logic                                issue;
-  unanswered_t                         count_nxt;
-  seq_t                                grant_seq;
-  logic                                count_full;
-  logic           [   NUM_SOCKETS-1:0] leave;
-  logic           [   NUM_SOCKETS-1:0] drop_mask;
+  socket_mask_t                        report_pick;
+  socket_mask_t                        reclaim_pick;
+  socket_mask_t                        raise_pick;
+  socket_mask_t                        decrease_pick;
+  socket_mask_t                        probe_pick;
+  socket_mask_t                        retry_pick;
+  socket_mask_t                        issue_pick;
+  socket_mask_t                        chosen;
+
+  // Results of each socket, formed in parallel
+  socket_mask_t                        report_pending;
+  share_t         [   NUM_SOCKETS-1:0] report_value;
+  platform_t      [   NUM_SOCKETS-1:0] report_top_sum;
+  platform_t      [   NUM_SOCKETS-1:0] report_pending_sum;
+  platform_t      [   NUM_SOCKETS-1:0] report_sum;
+  share_t         [   NUM_SOCKETS-1:0] reclaim_value;
+  platform_t      [   NUM_SOCKETS-1:0] reclaim_sum;
+  platform_t      [   NUM_SOCKETS-1:0] raise_sum;
+  socket_mask_t                        rise_up;
+  socket_mask_t                        rise_fits;
+  room_t          [   NUM_SOCKETS-1:0] others_sum;
+  room_t          [   NUM_SOCKETS-1:0] others_carry;
+  room_t          [   NUM_SOCKETS-1:0] raise_room;
+  share_t         [   NUM_SOCKETS-1:0] held_value;
+  room_t          [   NUM_SOCKETS-1:0] held_room;
+  platform_t      [   NUM_SOCKETS-1:0] raise_total;
+  share_t         [   NUM_SOCKETS-1:0] raise_value;
+  socket_mask_t                        raise_held;
+  socket_mask_t                        target_above;
+  socket_mask_t                        last_above;
+  socket_mask_t                        held_above;
+  share_t         [   NUM_SOCKETS-1:0] committed_next;
+  share_t         [   NUM_SOCKETS-1:0] grant_value;
+  logic           [   NUM_SOCKETS-1:0] pending_raise;
+  seq_t           [   NUM_SOCKETS-1:0] grant_seq;
+  unanswered_t    [   NUM_SOCKETS-1:0] count_next;
+  socket_mask_t                        count_full;
+  socket_mask_t                        leave;
+  socket_mask_t                        drop_mask;
+  socket_mask_t                        drop_hot;
+
+  // Selected results
+  platform_t                           sum_nxt;
+  share_t                              grant_chosen;
+  seq_t                                seq_chosen;
 
   // Only the register updates look at the reset, which reaches them last. The
   // table logic runs on the enable alone, since every register it feeds is
@@ -184,24 +330,30 @@ module wk_share_coord
   // Take the socket count times F at reset from the strap, which is static
   assign floor_total_reset = floor_total(i_socket_count, FLOOR_RESET);
 
-  // Convert the settings, which hold still while the coordinator runs. At a
-  // reset edge the register block resets too, so the settings' reset values
-  // are taken, not the inputs of the cycle that the edge ends. Reports,
-  // reclaims and grants take F from a local copy, which keeps the register
-  // block's flop off the report path. F is locked while the coordinator runs,
-  // so the copy equals it in every cycle that they act.
+  // Convert the settings. At a reset edge the register block resets too, so
+  // the settings' reset values are taken, not the inputs of the cycle that the
+  // edge ends. Reports, reclaims and grants take F from a local copy, which
+  // keeps the register block's flop off the report path. F is locked while the
+  // coordinator runs, so the copy equals it in every cycle that they act.
+  always_comb begin
+    if (!i_rst_n) begin
+      retry_limit_next = period_cycles(PERIODS_W'(SHARE_RETRY_RESET));
+      loss_limit_next  = period_cycles(PERIODS_W'(SHARE_LOSS_RESET));
+      quiet_limit_next = period_cycles(PERIODS_W'(SHARE_TIMEOUT_RESET) +
+                                       PERIODS_W'(QUIET_EXTRA_PERIODS));
+    end else begin
+      retry_limit_next = period_cycles(PERIODS_W'(i_cfg.retry));
+      loss_limit_next  = period_cycles(PERIODS_W'(i_cfg.loss));
+      quiet_limit_next = period_cycles(PERIODS_W'(i_cfg.timeout) +
+                                       PERIODS_W'(QUIET_EXTRA_PERIODS));
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      retry_limit_r <= period_cycles(PERIODS_W'(SHARE_RETRY_RESET));
-      loss_limit_r  <= period_cycles(PERIODS_W'(SHARE_LOSS_RESET));
-      quiet_limit_r <= period_cycles(PERIODS_W'(SHARE_TIMEOUT_RESET) +
-                                     PERIODS_W'(QUIET_EXTRA_PERIODS));
       floor_total_r <= floor_total_reset;
       floor_r       <= FLOOR_RESET;
     end else begin
-      retry_limit_r <= period_cycles(PERIODS_W'(i_cfg.retry));
-      loss_limit_r  <= period_cycles(PERIODS_W'(i_cfg.loss));
-      quiet_limit_r <= period_cycles(PERIODS_W'(i_cfg.timeout) + PERIODS_W'(QUIET_EXTRA_PERIODS));
       floor_total_r <= floor_total(i_socket_count, i_cfg.floor_value);
       floor_r       <= i_cfg.floor_value;
     end
@@ -215,8 +367,11 @@ module wk_share_coord
   assign mismatch_seen = mismatch_seen_r;
   assign epochs = epochs_r;
 
-  // Socket conditions from the registers
-  assign start_expired = (start_timer_r >= timer_t'(START_QUIET_CYCLES));
+  // Socket conditions from the registers. The timer compares are registered
+  // from the timers' and limits' next values, so each flag equals its compare
+  // in every cycle after the first reset edge.
+  assign start_expired = start_expired_r;
+  assign below_platform = fast_greater(room_t'(i_cfg.platform), room_t'(sum));
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_due
     assign in_contact[socket] = in_count[socket] && (entry[socket].state == SOCKET_CONTACT);
@@ -224,32 +379,33 @@ module wk_share_coord
     assign in_start[socket] = in_count[socket] && (entry[socket].state == SOCKET_START);
     assign sent_now[socket] = i_grant_sent && (i_grant_sent_socket == SOCKET_W'(socket));
 
-    assign loss_due[socket] = in_contact[socket] && loss_run_r[socket] &&
-        (loss_timer_r[socket] >= loss_limit_r);
+    assign loss_due[socket] = in_contact[socket] && loss_run_r[socket] && loss_expired_r[socket];
 
     assign reclaim_due[socket] = in_count[socket] &&
-        (((entry[socket].state == SOCKET_QUIET) && (sent_timer_r[socket] >= quiet_limit_r)) ||
+        (((entry[socket].state == SOCKET_QUIET) && quiet_expired_r[socket]) ||
          ((entry[socket].state == SOCKET_START) && start_quiet && start_expired));
 
     assign retry_due[socket] = in_contact[socket] && !loss_due[socket] &&
-        (entry[socket].unanswered != '0) && newest_sent_r[socket] &&
-        (sent_timer_r[socket] >= retry_limit_r);
+        (entry[socket].unanswered != '0) && newest_sent_r[socket] && retry_expired_r[socket];
 
-    assign held_due[socket] = in_contact[socket] && entry[socket].held &&
-        (entry[socket].unanswered == '0) && (sum < i_cfg.platform);
+    assign held_ready[socket] = in_contact[socket] && entry[socket].held &&
+        (entry[socket].unanswered == '0);
   end
 
   // Take the report of the cycle. The loopback holds its report while a port
   // report is taken, so the two never meet.
-  always_comb begin
-    report_valid = i_port_report_valid || i_loop_report_valid;
-    report = i_port_report_valid ? i_port_report : i_loop_report;
-    if ((NUM_SOCKETS < (1 << SOCKET_W)) && (report.socket >= SOCKET_W'(NUM_SOCKETS))) begin
-      report_valid = 1'b0;
-    end else if (!in_count[SLOT_W'(report.socket)]) begin
-      report_valid = 1'b0;
-    end
+  assign report = i_port_report_valid ? i_port_report : i_loop_report;
+
+  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_report
+    assign report_hot[socket] = in_count[socket] && (i_port_report_valid ?
+        (i_port_report.socket == SOCKET_W'(socket)) :
+        (i_loop_report_valid && (i_loop_report.socket == SOCKET_W'(socket))));
+    assign report_answer[socket] = issued_r[socket] && (i_port_report_valid ?
+        (i_port_report.ack && (i_port_report.seq == entry[socket].seq)) :
+        (i_loop_report.ack && (i_loop_report.seq == entry[socket].seq)));
   end
+
+  assign report_valid = (report_hot != '0);
 
   // Epoch strobes counted from the start edge
   assign epoch = i_active && i_period_strobe && (strobe_count_r >= i_cfg.epoch - 1'b1);
@@ -288,138 +444,178 @@ module wk_share_coord
   );
 
   // Pick the issue of the epoch: decreases, keep-alives and probes first, then raises
-  assign first_sel = first_socket(issue_first_r);
-  assign second_sel = first_socket(issue_second_r);
-  assign first_probe = copy_out_r[first_sel] && in_out[first_sel];
-  assign first_issue = (issue_first_r != '0) && (first_probe ||
-      (copy_contact_r[first_sel] && in_contact[first_sel] && !loss_due[first_sel] &&
-       (entry[first_sel].target <= entry[first_sel].committed)));
-  assign first_defer = (issue_first_r != '0) && copy_contact_r[first_sel] &&
-      in_contact[first_sel] && !loss_due[first_sel] &&
-      (entry[first_sel].target > entry[first_sel].committed);
-  assign second_issue = (issue_first_r == '0) && (issue_second_r != '0) &&
-      in_contact[second_sel] && !loss_due[second_sel];
+  assign first_next = first_hot(issue_first_r);
+  assign second_next = first_hot(issue_second_r);
+
+  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_ready
+    assign probe_ready[socket] = copy_out_r[socket] && in_out[socket];
+    assign lower_ready[socket] = copy_contact_r[socket] && in_contact[socket] &&
+        !loss_due[socket] && (entry[socket].target <= entry[socket].committed);
+    assign raise_ready[socket] = copy_contact_r[socket] && in_contact[socket] &&
+        !loss_due[socket] && (entry[socket].target > entry[socket].committed);
+  end
+
+  assign first_probe = ((first_next & probe_ready) != '0);
+  assign first_issue = ((first_next & (probe_ready | lower_ready)) != '0);
+  assign first_defer = ((first_next & raise_ready) != '0);
+  assign second_issue = (issue_first_r == '0) &&
+      ((second_next & in_contact & ~loss_due) != '0);
 
   // Choose one table operation, in the order report, reclaim, epoch issue,
-  // retry, held issue
-  always_comb begin
-    op  = OP_NONE;
-    sel = '0;
-    if (i_active) begin
-      if (report_valid) begin
-        op  = OP_REPORT;
-        sel = SLOT_W'(report.socket);
-      end else if (reclaim_due != '0) begin
-        op  = OP_RECLAIM;
-        sel = first_socket(reclaim_due);
-      end else if (first_issue) begin
-        op  = first_probe ? OP_PROBE : OP_DECREASE;
-        sel = first_sel;
-      end else if (second_issue) begin
-        op  = OP_RAISE;
-        sel = second_sel;
-      end else if (retry_due != '0) begin
-        op  = OP_RETRY;
-        sel = first_socket(retry_due);
-      end else if (held_due != '0) begin
-        op  = OP_RAISE;
-        sel = first_socket(held_due);
-      end
-    end
-  end
+  // retry, held issue, and the socket it acts on as a mask
+  assign take_report = i_active && report_valid;
+  assign take_reclaim = i_active && !report_valid && (reclaim_due != '0);
+  assign take_first = i_active && !report_valid && (reclaim_due == '0) && first_issue;
+  assign take_second = i_active && !report_valid && (reclaim_due == '0) && !first_issue &&
+      second_issue;
+  assign take_retry = i_active && !report_valid && (reclaim_due == '0) && !first_issue &&
+      !second_issue && (retry_due != '0);
+  assign take_held = i_active && !report_valid && (reclaim_due == '0) && !first_issue &&
+      !second_issue && (retry_due == '0) && below_platform && (held_ready != '0);
 
-  assign sel_entry = entry[sel];
+  assign op_report = take_report;
+  assign op_reclaim = take_reclaim;
+  assign op_probe = take_first && first_probe;
+  assign op_decrease = take_first && !first_probe;
+  assign op_raise = take_second || take_held;
+  assign op_retry = take_retry;
+  assign issue = op_decrease || op_probe || op_raise || op_retry;
+
+  assign report_pick = take_report ? report_hot : '0;
+  assign reclaim_pick = take_reclaim ? first_hot(reclaim_due) : '0;
+  assign raise_pick = (take_second ? second_next : '0) | (take_held ? first_hot(held_ready) : '0);
+  assign decrease_pick = (take_first && !first_probe) ? first_next : '0;
+  assign probe_pick = (take_first && first_probe) ? first_next : '0;
+  assign retry_pick = take_retry ? first_hot(retry_due) : '0;
+  assign issue_pick = raise_pick | decrease_pick | probe_pick | retry_pick;
+  assign chosen = report_pick | reclaim_pick | issue_pick;
 
   // Judge the report
-  assign report_answer = report.ack && issued_r[sel] && (report.seq == sel_entry.seq);
   assign report_mismatch = (report.floor_value != floor_r);
 
-  always_comb begin
-    report_top = floor_r;
-    if (report.floor_value > report_top) report_top = report.floor_value;
-    if (report.hold > report_top) report_top = report.hold;
+  // Take the largest of F, the report's F and H for each source before the
+  // select, since the port report's valid is late
+  assign port_top = report_largest(i_port_report.hold, i_port_report.floor_value, floor_r);
+  assign loop_top = report_largest(i_loop_report.hold, i_loop_report.floor_value, floor_r);
+  assign report_top = i_port_report_valid ? port_top : loop_top;
+
+  // Form every socket's results from the registers, so that the choice only
+  // steers finished values. Each socket first halves the sum of the others'
+  // C, sum - C - 1, into sum and carry words, so that the sum register drives
+  // two gates a socket and every result is one more row of full adders and a
+  // prefix sum. Words are in two's complement over ROOM_W bits.
+  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_result
+    assign others_sum[socket] = room_t'(sum) ^ ~room_t'(entry[socket].committed);
+    assign others_carry[socket] = (room_t'(sum) & ~room_t'(entry[socket].committed)) << 1;
+
+    // Report, with the pending value compared against each term of the largest
+    assign report_pending[socket] = !report_answer[socket] &&
+        fast_greater(room_t'(entry[socket].pending), room_t'(floor_r)) && (i_port_report_valid ?
+        (fast_greater(room_t'(entry[socket].pending), room_t'(i_port_report.floor_value)) &&
+         fast_greater(room_t'(entry[socket].pending), room_t'(i_port_report.hold))) :
+        (fast_greater(room_t'(entry[socket].pending), room_t'(i_loop_report.floor_value)) &&
+         fast_greater(room_t'(entry[socket].pending), room_t'(i_loop_report.hold))));
+    assign report_value[socket] =
+        (entry[socket].state == SOCKET_OUT) ? entry[socket].committed :
+        report_pending[socket] ? entry[socket].pending : report_top;
+    assign report_top_sum[socket] = PLATFORM_W'(add_three(others_sum[socket],
+        others_carry[socket], room_t'(report_top), 1'b1));
+    assign report_pending_sum[socket] = PLATFORM_W'(add_three(others_sum[socket],
+        others_carry[socket], room_t'(entry[socket].pending), 1'b1));
+    assign report_sum[socket] = (entry[socket].state == SOCKET_OUT) ? sum :
+        report_pending[socket] ? report_pending_sum[socket] : report_top_sum[socket];
+
+    // Reclaim
+    assign reclaim_value[socket] = (entry[socket].report_seen &&
+        fast_greater(room_t'(entry[socket].report_floor), room_t'(floor_r))) ?
+        entry[socket].report_floor : floor_r;
+    assign reclaim_sum[socket] = PLATFORM_W'(add_three(others_sum[socket], others_carry[socket],
+                                                       room_t'(reclaim_value[socket]), 1'b1));
+
+    // Raise. P + C - sum is P + ~others_sum + ~others_carry + 1. The raise
+    // fits when that less the target is not negative, and a held raise takes
+    // C up to P.
+    assign rise_up[socket] = fast_greater(room_t'(entry[socket].target),
+                                          room_t'(entry[socket].committed));
+    assign raise_sum[socket] = PLATFORM_W'(add_three(others_sum[socket], others_carry[socket],
+                                                     room_t'(entry[socket].target), 1'b1));
+    assign raise_room[socket] = add_four(room_t'(i_cfg.platform), ~others_sum[socket],
+        ~others_carry[socket], ~room_t'(entry[socket].target), 1'b1, 1'b1);
+    assign rise_fits[socket] = !raise_room[socket][ROOM_W-1];
+    assign held_value[socket] = below_platform ? share_t'(add_three(room_t'(i_cfg.platform),
+        ~others_sum[socket], ~others_carry[socket], 1'b1)) : entry[socket].committed;
+    assign raise_held[socket] = rise_up[socket] && !rise_fits[socket];
+    assign raise_value[socket] = raise_held[socket] ? held_value[socket] : entry[socket].target;
+    assign raise_total[socket] = !rise_up[socket] ? sum :
+        rise_fits[socket] ? raise_sum[socket] :
+        below_platform ? i_cfg.platform : sum;
+
+    // Compare each grant value with the pending value before the choice. A
+    // held raise stays below the target, so its C up to P does not wrap and is
+    // above the pending value when P + C - sum - pending - 1 is not negative.
+    assign target_above[socket] = (entry[socket].target > entry[socket].pending);
+    assign last_above[socket] = (last_value_r[socket] > entry[socket].pending);
+    assign held_room[socket] = add_four(room_t'(i_cfg.platform), ~others_sum[socket],
+        ~others_carry[socket], ~room_t'(entry[socket].pending), 1'b1, 1'b0);
+    assign held_above[socket] = below_platform ? !held_room[socket][ROOM_W-1] :
+        (entry[socket].committed > entry[socket].pending);
+
+    // Number the grant. The reclaim has already taken the number of every
+    // probe of the OUT spell that follows it, and a probe counts as no
+    // unanswered grant.
+    assign grant_seq[socket] = probe_pick[socket] ? entry[socket].seq : entry[socket].seq + 1'b1;
+
+    // Count the grant, and leave contact at the eighth unanswered one
+    assign count_next[socket] =
+        (entry[socket].unanswered == unanswered_t'(COUNT_MAX)) ? entry[socket].unanswered :
+        entry[socket].unanswered + 1'b1;
+    assign count_full[socket] = (count_next[socket] >= unanswered_t'(SHARE_ACK_LIMIT));
+
+    assign leave[socket] = (loss_due[socket] && !(report_pick[socket] && report_answer[socket])) ||
+        (issue_pick[socket] && in_contact[socket] && count_full[socket]);
   end
 
-  assign reclaim_value = (sel_entry.report_seen && (sel_entry.report_floor > floor_r)) ?
-      sel_entry.report_floor : floor_r;
-
-  // Raise from the headroom. The candidates are formed side by side so that
-  // the table update stays one cycle.
-  assign headroom = (sum < i_cfg.platform) ? i_cfg.platform - sum : '0;
-  assign rise = {1'b0, sel_entry.target} - {1'b0, sel_entry.committed};
-  assign rise_fits = (PLATFORM_W'(rise[SHARE_W-1:0]) <= headroom);
-
+  // Take each socket's new C, grant value and pending raise for the operation
+  // it is picked for
   always_comb begin
-    committed_nxt = sel_entry.committed;
-    sum_nxt = sum;
-    grant_value = sel_entry.committed;
-    grant_held = 1'b0;
-    unique case (op)
-      OP_REPORT: begin
-        if (sel_entry.state == SOCKET_OUT) begin
-          committed_nxt = sel_entry.committed;
-        end else if (report_answer) begin
-          committed_nxt = report_top;
-          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(report_top);
-        end else if (sel_entry.pending > report_top) begin
-          committed_nxt = sel_entry.pending;
-          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(sel_entry.pending);
-        end else begin
-          committed_nxt = report_top;
-          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(report_top);
-        end
-      end
-      OP_RECLAIM: begin
-        committed_nxt = reclaim_value;
-        sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(reclaim_value);
-      end
-      OP_DECREASE: begin
-        grant_value = sel_entry.target;
-      end
-      OP_PROBE: begin
-        grant_value = floor_r;
-      end
-      OP_RETRY: begin
-        grant_value = last_value_r[sel];
-      end
-      OP_RAISE: begin
-        if (rise[SHARE_W] || (rise == '0)) begin
-          grant_value = sel_entry.target;
-        end else if (rise_fits) begin
-          committed_nxt = sel_entry.target;
-          sum_nxt = sum - PLATFORM_W'(sel_entry.committed) + PLATFORM_W'(sel_entry.target);
-          grant_value = sel_entry.target;
-        end else begin
-          committed_nxt = sel_entry.committed + headroom[SHARE_W-1:0];
-          sum_nxt = (sum < i_cfg.platform) ? i_cfg.platform : sum;
-          grant_value = sel_entry.committed + headroom[SHARE_W-1:0];
-          grant_held = 1'b1;
-        end
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Number the grant. The reclaim has already taken the number of every probe
-  // of the OUT spell that follows it, and a probe counts as no unanswered grant.
-  assign grant_seq = (op == OP_PROBE) ? sel_entry.seq : sel_entry.seq + 1'b1;
-
-  // Count the grant, and leave contact at the eighth unanswered one
-  assign issue = (op == OP_DECREASE) || (op == OP_PROBE) || (op == OP_RAISE) || (op == OP_RETRY);
-  assign count_nxt = (sel_entry.unanswered == unanswered_t'(COUNT_MAX)) ? sel_entry.unanswered :
-      sel_entry.unanswered + 1'b1;
-  assign count_full = (count_nxt >= unanswered_t'(SHARE_ACK_LIMIT));
-
-  always_comb begin
-    leave = '0;
     for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-      if (loss_due[socket] && !((op == OP_REPORT) && (sel == SLOT_W'(socket)) && report_answer)) begin
-        leave[socket] = 1'b1;
+      committed_next[socket] = entry[socket].committed;
+      grant_value[socket] = entry[socket].committed;
+      pending_raise[socket] = !entry[socket].pending_valid || target_above[socket];
+      if (report_pick[socket]) begin
+        committed_next[socket] = report_value[socket];
+      end else if (reclaim_pick[socket]) begin
+        committed_next[socket] = reclaim_value[socket];
+      end else if (decrease_pick[socket]) begin
+        grant_value[socket] = entry[socket].target;
+      end else if (probe_pick[socket]) begin
+        grant_value[socket] = floor_r;
+      end else if (retry_pick[socket]) begin
+        grant_value[socket] = last_value_r[socket];
+        pending_raise[socket] = !entry[socket].pending_valid || last_above[socket];
+      end else if (raise_pick[socket]) begin
+        committed_next[socket] = rise_up[socket] ? raise_value[socket] : entry[socket].committed;
+        grant_value[socket] = raise_value[socket];
+        if (raise_held[socket]) begin
+          pending_raise[socket] = !entry[socket].pending_valid || held_above[socket];
+        end
       end
     end
-    if (issue && in_contact[sel] && count_full) begin
-      leave[sel] = 1'b1;
+  end
+
+  // Steer the chosen socket's finished values
+  always_comb begin
+    sum_nxt = (op_report || op_reclaim || op_raise) ? '0 : sum;
+    grant_chosen = '0;
+    seq_chosen = '0;
+    for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
+      if (report_pick[socket]) sum_nxt = sum_nxt | report_sum[socket];
+      if (reclaim_pick[socket]) sum_nxt = sum_nxt | reclaim_sum[socket];
+      if (raise_pick[socket]) sum_nxt = sum_nxt | raise_total[socket];
+      if (issue_pick[socket]) begin
+        grant_chosen = grant_chosen | grant_value[socket];
+        seq_chosen = seq_chosen | grant_seq[socket];
+      end
     end
   end
 
@@ -451,66 +647,63 @@ module wk_share_coord
           entry_r[socket].state <= SOCKET_QUIET;
           entry_r[socket].held  <= 1'b0;
         end
-      end
 
-      unique case (op)
-        OP_REPORT: begin
-          entry_r[sel].committed <= committed_nxt;
-          entry_r[sel].report_hold <= report.hold;
-          entry_r[sel].report_demand <= report.demand;
-          entry_r[sel].report_floor <= report.floor_value;
-          entry_r[sel].report_weight <= report.weight;
-          entry_r[sel].report_seq <= report.seq;
-          entry_r[sel].report_ack <= report.ack;
-          entry_r[sel].report_seen <= 1'b1;
-          entry_r[sel].mismatch <= report_mismatch;
-          if (report_answer) begin
-            entry_r[sel].pending <= '0;
-            entry_r[sel].pending_valid <= 1'b0;
-            entry_r[sel].unanswered <= '0;
-            if ((sel_entry.state == SOCKET_OUT) && heard_r[sel]) begin
-              entry_r[sel].state <= SOCKET_CONTACT;
+        if (report_pick[socket]) begin
+          entry_r[socket].committed <= committed_next[socket];
+          entry_r[socket].report_hold <= report.hold;
+          entry_r[socket].report_demand <= report.demand;
+          entry_r[socket].report_floor <= report.floor_value;
+          entry_r[socket].report_weight <= report.weight;
+          entry_r[socket].report_seq <= report.seq;
+          entry_r[socket].report_ack <= report.ack;
+          entry_r[socket].report_seen <= 1'b1;
+          entry_r[socket].mismatch <= report_mismatch;
+          if (report_answer[socket]) begin
+            entry_r[socket].pending <= '0;
+            entry_r[socket].pending_valid <= 1'b0;
+            entry_r[socket].unanswered <= '0;
+            if ((entry[socket].state == SOCKET_OUT) && heard_r[socket]) begin
+              entry_r[socket].state <= SOCKET_CONTACT;
             end
           end
-          if (sel_entry.state == SOCKET_OUT) begin
-            heard_r[sel] <= 1'b1;
+          if (entry[socket].state == SOCKET_OUT) begin
+            heard_r[socket] <= 1'b1;
           end
         end
-        OP_RECLAIM: begin
-          entry_r[sel].committed <= committed_nxt;
-          entry_r[sel].pending <= '0;
-          entry_r[sel].pending_valid <= 1'b0;
-          entry_r[sel].unanswered <= '0;
-          entry_r[sel].held <= 1'b0;
-          entry_r[sel].state <= SOCKET_OUT;
-          entry_r[sel].seq <= sel_entry.seq + 1'b1;
-          heard_r[sel] <= 1'b0;
-        end
-        OP_PROBE: begin
-          issued_r[sel] <= 1'b1;
-        end
-        OP_DECREASE, OP_RAISE, OP_RETRY: begin
-          entry_r[sel].committed <= committed_nxt;
-          entry_r[sel].seq <= grant_seq;
-          entry_r[sel].unanswered <= count_nxt;
-          entry_r[sel].pending_valid <= 1'b1;
-          if (!sel_entry.pending_valid || (grant_value > sel_entry.pending)) begin
-            entry_r[sel].pending <= grant_value;
-          end
-          if (op != OP_RETRY) begin
-            entry_r[sel].held <= grant_held && !leave[sel];
-          end
-          last_value_r[sel] <= grant_value;
-          issued_r[sel] <= 1'b1;
-        end
-        default: begin
-        end
-      endcase
 
-      // Register the targets last, so that their held clear wins over a held
-      // issue in the same cycle, which raises toward the old target
-      if (fill_done) begin
-        for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
+        if (reclaim_pick[socket]) begin
+          entry_r[socket].committed <= committed_next[socket];
+          entry_r[socket].pending <= '0;
+          entry_r[socket].pending_valid <= 1'b0;
+          entry_r[socket].unanswered <= '0;
+          entry_r[socket].held <= 1'b0;
+          entry_r[socket].state <= SOCKET_OUT;
+          entry_r[socket].seq <= entry[socket].seq + 1'b1;
+          heard_r[socket] <= 1'b0;
+        end
+
+        if (probe_pick[socket]) begin
+          issued_r[socket] <= 1'b1;
+        end
+
+        if (decrease_pick[socket] || raise_pick[socket] || retry_pick[socket]) begin
+          entry_r[socket].committed <= committed_next[socket];
+          entry_r[socket].seq <= grant_seq[socket];
+          entry_r[socket].unanswered <= count_next[socket];
+          entry_r[socket].pending_valid <= 1'b1;
+          if (pending_raise[socket]) begin
+            entry_r[socket].pending <= grant_value[socket];
+          end
+          if (!retry_pick[socket]) begin
+            entry_r[socket].held <= raise_pick[socket] && raise_held[socket] && !leave[socket];
+          end
+          last_value_r[socket] <= grant_value[socket];
+          issued_r[socket] <= 1'b1;
+        end
+
+        // Register the targets last, so that their held clear wins over a held
+        // issue in the same cycle, which raises toward the old target
+        if (fill_done) begin
           if (in_count[socket]) begin
             entry_r[socket].target <= fill_target[socket];
           end
@@ -520,41 +713,65 @@ module wk_share_coord
     end
   end
 
-  // Keep the timers of each socket
+  // Step the timers of each socket, and compare every value that a timer can
+  // take at the next edge, so that the late select picks a finished flag. The
+  // loss timer counts on at the edge that ends its run, because it is read
+  // only while the run is on and restarts from 1.
+  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_timer
+    assign sent_step[socket] = (sent_timer_r[socket] != '1) ? sent_timer_r[socket] + 1'b1 :
+        sent_timer_r[socket];
+    assign loss_step[socket] = (loss_timer_r[socket] != '1) ? loss_timer_r[socket] + 1'b1 :
+        loss_timer_r[socket];
+    assign loss_start[socket] = sent_now[socket] && in_contact[socket] &&
+        (entry[socket].unanswered != '0);
+
+    assign sent_timer_next[socket] = !run ? '0 : sent_now[socket] ? timer_t'(1) :
+        sent_step[socket];
+    assign loss_timer_next[socket] = !run ? '0 : loss_run_r[socket] ? loss_step[socket] :
+        loss_start[socket] ? timer_t'(1) : loss_timer_r[socket];
+
+    assign retry_expired_next[socket] = !run ? (retry_limit_next == '0) :
+        sent_now[socket] ? (retry_limit_next <= timer_t'(1)) :
+        (sent_step[socket] >= retry_limit_next);
+    assign quiet_expired_next[socket] = !run ? (quiet_limit_next == '0) :
+        sent_now[socket] ? (quiet_limit_next <= timer_t'(1)) :
+        (sent_step[socket] >= quiet_limit_next);
+    assign loss_expired_next[socket] = !run ? (loss_limit_next == '0) :
+        loss_run_r[socket] ? (loss_step[socket] >= loss_limit_next) :
+        loss_start[socket] ? (loss_limit_next <= timer_t'(1)) :
+        (loss_timer_r[socket] >= loss_limit_next);
+  end
+
   always_ff @(posedge i_clk) begin
+    sent_timer_r <= sent_timer_next;
+    loss_timer_r <= loss_timer_next;
     if (!run) begin
-      sent_timer_r  <= '0;
-      loss_timer_r  <= '0;
       loss_run_r    <= '0;
       newest_sent_r <= '0;
     end else begin
       for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-        if (sent_now[socket]) begin
-          sent_timer_r[socket] <= timer_t'(1);
-        end else if (sent_timer_r[socket] != '1) begin
-          sent_timer_r[socket] <= sent_timer_r[socket] + 1'b1;
-        end
-
-        if (issue && (sel == SLOT_W'(socket))) begin
+        if (issue_pick[socket]) begin
           newest_sent_r[socket] <= 1'b0;
         end else if (sent_now[socket]) begin
           newest_sent_r[socket] <= 1'b1;
         end
 
-        if (leave[socket] || ((op == OP_REPORT) && (sel == SLOT_W'(socket)) && report_answer) ||
-            ((op == OP_RECLAIM) && (sel == SLOT_W'(socket)))) begin
+        if (leave[socket] || (report_pick[socket] && report_answer[socket]) ||
+            reclaim_pick[socket]) begin
           loss_run_r[socket] <= 1'b0;
-        end else if (loss_run_r[socket]) begin
-          if (loss_timer_r[socket] != '1) begin
-            loss_timer_r[socket] <= loss_timer_r[socket] + 1'b1;
-          end
-        end else if (sent_now[socket] && in_contact[socket] &&
-                     (entry[socket].unanswered != '0)) begin
-          loss_run_r[socket]   <= 1'b1;
-          loss_timer_r[socket] <= timer_t'(1);
+        end else if (!loss_run_r[socket] && loss_start[socket]) begin
+          loss_run_r[socket] <= 1'b1;
         end
       end
     end
+  end
+
+  // Compare the timers one edge ahead
+  always_ff @(posedge i_clk) begin
+    retry_expired_r <= retry_expired_next;
+    quiet_expired_r <= quiet_expired_next;
+    loss_expired_r  <= loss_expired_next;
+    start_expired_r <= (start_timer_next >= timer_t'(START_QUIET_CYCLES));
   end
 
   // Sum, held P and the run status
@@ -574,20 +791,25 @@ module wk_share_coord
     end else if (run) begin
       sum_r <= sum_nxt;
       held_r <= (sum <= i_cfg.platform) ? i_cfg.platform : held;
-      start_quiet_r <= start_quiet &&
-          ((in_start & ~(((op == OP_RECLAIM) ? NUM_SOCKETS'(1) : '0) << sel)) != '0);
-      mismatch_seen_r <= mismatch_seen || ((op == OP_REPORT) && report_mismatch);
+      start_quiet_r <= start_quiet && ((in_start & ~reclaim_pick) != '0);
+      mismatch_seen_r <= mismatch_seen || (op_report && report_mismatch);
       epochs_r <= epochs + SHARE_EPOCHS_W'(fill_done);
     end
   end
 
   // Time the start quiet time from the start edge
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     if (!run) begin
-      start_timer_r <= timer_t'(1);
+      start_timer_next = timer_t'(1);
     end else if (start_quiet && !start_expired) begin
-      start_timer_r <= start_timer_r + 1'b1;
+      start_timer_next = start_timer_r + 1'b1;
+    end else begin
+      start_timer_next = start_timer_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    start_timer_r <= start_timer_next;
   end
 
   // Copy the table at the epoch and issue once the targets are in
@@ -607,17 +829,17 @@ module wk_share_coord
         issue_first_r  <= copy_contact_r | copy_out_r;
         issue_second_r <= '0;
       end else if (issue_first_r != '0) begin
-        if ((op == OP_DECREASE) || (op == OP_PROBE)) begin
-          issue_first_r[first_sel] <= 1'b0;
+        if (op_decrease || op_probe) begin
+          issue_first_r <= issue_first_r & ~first_next;
         end else if (first_defer) begin
-          issue_first_r[first_sel]  <= 1'b0;
-          issue_second_r[first_sel] <= 1'b1;
+          issue_first_r  <= issue_first_r & ~first_next;
+          issue_second_r <= issue_second_r | first_next;
         end else if (!first_issue) begin
-          issue_first_r[first_sel] <= 1'b0;
+          issue_first_r <= issue_first_r & ~first_next;
         end
       end else if (issue_second_r != '0) begin
-        if (!second_issue || ((op == OP_RAISE) && (sel == second_sel))) begin
-          issue_second_r[second_sel] <= 1'b0;
+        if (!second_issue || ((raise_pick & second_next) != '0)) begin
+          issue_second_r <= issue_second_r & ~second_next;
         end
       end
     end
@@ -625,6 +847,7 @@ module wk_share_coord
 
   // Drop the waiting grants of sockets that leave contact, one a cycle
   assign drop_mask = drop_pending_r | leave;
+  assign drop_hot = first_hot(drop_mask);
 
   always_ff @(posedge i_clk) begin
     if (!run) begin
@@ -632,9 +855,9 @@ module wk_share_coord
       o_slot_drop <= 1'b0;
       o_slot_drop_socket <= '0;
     end else begin
-      drop_pending_r <= drop_mask & ~(NUM_SOCKETS'(1) << first_socket(drop_mask));
+      drop_pending_r <= drop_mask & ~drop_hot;
       o_slot_drop <= (drop_mask != '0);
-      o_slot_drop_socket <= SOCKET_W'(first_socket(drop_mask));
+      o_slot_drop_socket <= hot_socket(drop_hot);
     end
   end
 
@@ -644,28 +867,23 @@ module wk_share_coord
       o_grant_valid <= 1'b0;
       o_grant <= '0;
     end else begin
-      o_grant_valid <= run && issue && !leave[sel];
+      o_grant_valid <= run && ((issue_pick & ~leave) != '0);
       if (run && issue) begin
-        o_grant.socket <= SOCKET_W'(sel);
-        o_grant.value <= grant_value;
+        o_grant.socket <= hot_socket(chosen);
+        o_grant.value <= grant_chosen;
         o_grant.floor_value <= floor_r;
         o_grant.timeout <= i_cfg.timeout;
-        o_grant.seq <= grant_seq;
+        o_grant.seq <= seq_chosen;
       end
     end
   end
 
   // Raise each event in the cycle whose edge makes it, beside the table change
-  always_comb begin
-    o_left = run ? leave : '0;
-    o_reclaimed = '0;
-    o_mismatch = '0;
-    if (op == OP_RECLAIM) begin
-      o_reclaimed[sel] = 1'b1;
-    end
-    if ((op == OP_REPORT) && report_mismatch && !(sel_entry.report_seen && sel_entry.mismatch)) begin
-      o_mismatch[sel] = 1'b1;
-    end
+  for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_event
+    assign o_left[socket] = run && leave[socket];
+    assign o_reclaimed[socket] = reclaim_pick[socket];
+    assign o_mismatch[socket] = report_pick[socket] && report_mismatch &&
+        !(entry[socket].report_seen && entry[socket].mismatch);
   end
 
   assign o_table = entry;
@@ -690,6 +908,16 @@ module wk_share_coord
   logic [CHECK_W-1:0] entry_total;
   logic [CHECK_W-1:0] start_total;
   logic [        9:0] fill_cycles_r;
+  timer_t             retry_limit_r;
+  timer_t             loss_limit_r;
+  timer_t             quiet_limit_r;
+
+  // Keep the limits that the early compares were made against
+  always_ff @(posedge i_clk) begin
+    retry_limit_r <= retry_limit_next;
+    loss_limit_r  <= loss_limit_next;
+    quiet_limit_r <= quiet_limit_next;
+  end
 
   // Count the cycles of a fill
   always_ff @(posedge i_clk) begin
@@ -727,18 +955,22 @@ module wk_share_coord
   a_start_held :
   assert property (@(posedge i_clk) !run || mismatch_seen || (start_total <= CHECK_W'(held)));
 
-  // A raise only from headroom, and every grant within its socket's C
+  // A raise only from headroom
   a_issue_headroom :
   assert property (@(posedge i_clk) !run || !issue || (sum_nxt <= sum) ||
       (sum_nxt <= i_cfg.platform));
 
-  a_grant_committed :
-  assert property (@(posedge i_clk) !run || !issue || (grant_value <= committed_nxt));
+  // One socket at most, and exactly one for every operation
+  a_chosen_one :
+  assert property (@(posedge i_clk) (chosen & (chosen - 1'b1)) == '0);
 
-  // A report of a socket out of contact, an answer too, leaves C as it is
-  a_out_report :
-  assert property (@(posedge i_clk) !run || (op != OP_REPORT) || (sel_entry.state != SOCKET_OUT) ||
-      (committed_nxt == sel_entry.committed));
+  a_chosen_op :
+  assert property (@(posedge i_clk) (chosen != '0) == (op_report || op_reclaim || issue));
+
+  // The start quiet time's flag equal to its compare
+  a_start_time :
+  assert property (@(posedge i_clk) !i_rst_n ||
+      (start_expired_r == (start_timer_r >= timer_t'(START_QUIET_CYCLES))));
 
   // Targets within 1,000 cycles of the epoch strobe. The proof leaves this
   // out, because the bound rests on the fill's step count, which the
@@ -747,6 +979,11 @@ module wk_share_coord
   a_fill_time :
   assert property (@(posedge i_clk) !i_rst_n || (fill_cycles_r < 10'd999));
 `endif
+
+  // The report's socket as a mask
+  a_report_hot :
+  assert property (@(posedge i_clk) !report_valid ||
+      (report_hot == (socket_mask_t'(1) << report.socket)));
 
   // One report a cycle
   a_one_report :
@@ -799,6 +1036,29 @@ module wk_share_coord
     a_contact_count :
     assert property (@(posedge i_clk) !run || (entry[socket].state != SOCKET_CONTACT) ||
         (entry[socket].unanswered < unanswered_t'(SHARE_ACK_LIMIT)));
+
+    // Every grant within its socket's C
+    a_grant_committed :
+    assert property (@(posedge i_clk) !run || !issue || !chosen[socket] ||
+        (grant_value[socket] <= committed_next[socket]));
+
+    // A report of a socket out of contact, an answer too, leaves C as it is
+    a_out_report :
+    assert property (@(posedge i_clk) !run || !report_pick[socket] ||
+        (entry[socket].state != SOCKET_OUT) || (committed_next[socket] == entry[socket].committed));
+
+    // Timer flags equal to the compares they stand for
+    a_retry_time :
+    assert property (@(posedge i_clk) !i_rst_n ||
+        (retry_expired_r[socket] == (sent_timer_r[socket] >= retry_limit_r)));
+
+    a_quiet_time :
+    assert property (@(posedge i_clk) !i_rst_n ||
+        (quiet_expired_r[socket] == (sent_timer_r[socket] >= quiet_limit_r)));
+
+    a_loss_time :
+    assert property (@(posedge i_clk) !i_rst_n ||
+        (loss_expired_r[socket] == (loss_timer_r[socket] >= loss_limit_r)));
   end
 `endif
   `undef WK_SHARE_COORD_CHECKS

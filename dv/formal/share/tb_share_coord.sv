@@ -370,12 +370,15 @@ module tb_share_coord;
       if (trace && u_fv.reclaimed[1]) $display("  %0d reclaimed", cycle);
 
       // Count what the run reached
-      if (u_fv.u_coord.run && (u_fv.u_coord.op == 3'd5) &&
-          (u_fv.u_coord.committed_nxt > u_fv.u_coord.sel_entry.committed)) begin
-        raises++;
-      end
-      if (u_fv.u_coord.run && (u_fv.u_coord.op == 3'd1) && u_fv.u_coord.report_answer) begin
-        answers++;
+      for (int socket = 0; socket < SOCKETS; socket++) begin
+        if (u_fv.u_coord.run && u_fv.u_coord.op_raise && u_fv.u_coord.chosen[socket] &&
+            (u_fv.u_coord.committed_next[socket] > u_fv.table_entry[socket].committed)) begin
+          raises++;
+        end
+        if (u_fv.u_coord.run && u_fv.u_coord.report_pick[socket] &&
+            u_fv.u_coord.report_answer[socket]) begin
+          answers++;
+        end
       end
       reclaims += $countones(u_fv.reclaimed);
       lefts += $countones(u_fv.left);
