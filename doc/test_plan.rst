@@ -638,6 +638,43 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
        the newer grant is sent, with its number (``share_tx.txt``). With two
        sockets the rule that a replaced grant keeps its place in the queue
        cannot be seen
+   * - ``share_coord_edges_loss``
+     - With an epoch of 4 periods, a timeout of 6, a retry time of 2 and a loss
+       time of 5, a member's reports (seed 1) or its grants (seed 2) cut after
+       every grant is answered: the retry of the oldest unanswered grant
+       ``SHARE_RETRY * 4,000`` cycles after its sent edge, the leave
+       ``SHARE_LOSS * 4,000`` cycles after it and the reclaim
+       ``(T + 3) * 4,000`` cycles after the last grant sent, each read in
+       ``SOCK_STATE`` in the cycle that the edge ends and, in a second spell,
+       in the cycle after, with ``SOCKET_LEFT`` and ``SOCKET_RECLAIMED`` logged
+       with the next edge's ``TIME``. Seed 1 then sends an answer whose last
+       beat makes socket 0 take it at the loss edge, which keeps the socket in
+       contact (``share_edges.txt``). The specification does not give the edge
+       at which an issued grant enters its slot, so the frame checks of these
+       tests take the distance from an issue edge to its frame's first beat as
+       three cycles, which this test reads at the retry
+   * - ``share_coord_edges_eighth``
+     - With an epoch of 16 periods, a timeout of 18, a retry time of 2 and a
+       loss time of 40, six retries, each frame starting at its exact cycle,
+       and the leave at the seventh's retry edge, where the eighth unanswered
+       grant is counted and never sent, read in ``SOCK_STATE`` on both sides of
+       the edge, then the reclaim from the seventh grant's sent edge
+   * - ``share_coord_edges_start``
+     - The end of the start quiet time ``(63 + 3) * 4,000`` cycles after the
+       last reset edge (seed 1) and after the edge of an ``ENABLE`` write (seed
+       2), at four sockets: one reclaim a cycle in socket order in the log's
+       ``TIME``, socket 0's ``SOCK_STATE`` and ``SHARE_COORD`` read before the
+       edges (seed 1) and after them (seed 2), and no grant until the first
+       probes of the next epoch, of ``F`` and number 1
+   * - ``share_coord_edges_held``
+     - At three sockets with the reset settings, a held increase issued at the
+       edge that ends the first cycle in which ``P`` exceeds the sum of ``C``,
+       after the answer of a lowered socket and after a write that raises
+       ``P``, with its value from the room under ``P``. ``SHARE_HELD_P`` is
+       read in the cycle that the answer's edge ends (seed 1) and in the cycle
+       after (seed 2), when it must read the lowered ``P``. Seed 2 fails,
+       because the block still reads the earlier ``P`` there, and is a known
+       issue
 
 Unit testbenches
 ----------------
