@@ -77,9 +77,9 @@ module wk_share_coord
   endfunction
 
   // Carry out of every bit of a sum, by a Sklansky prefix over the bits'
-  // generate and propagate terms. Written as plain operators, the sums and
-  // compares of the choice came out of synthesis as chains of full adders
-  // without margin, so they write out their carries in log2(ROOM_W) levels.
+  // generate and propagate terms. The sums and compares of the choice write
+  // out their carries in log2(ROOM_W) levels, because synthesis maps the plain
+  // operators there to chains of full adders that leave the clock no margin.
   function automatic room_t prefix_carry(input room_t generate_in, input room_t propagate_in);
     room_t carry;
     room_t propagate;
@@ -246,8 +246,8 @@ module wk_share_coord
   weight_t        [   NUM_SOCKETS-1:0] copy_weight;
 
   // Epoch issue
-  socket_mask_t                        first_next;
-  socket_mask_t                        second_next;
+  socket_mask_t                        first_turn;
+  socket_mask_t                        second_turn;
   socket_mask_t                        probe_ready;
   socket_mask_t                        lower_ready;
   socket_mask_t                        raise_ready;
@@ -303,7 +303,7 @@ module wk_share_coord
   socket_mask_t                        held_above;
   share_t         [   NUM_SOCKETS-1:0] committed_next;
   share_t         [   NUM_SOCKETS-1:0] grant_value;
-  logic           [   NUM_SOCKETS-1:0] pending_raise;
+  socket_mask_t                        pending_raise;
   seq_t           [   NUM_SOCKETS-1:0] grant_seq;
   unanswered_t    [   NUM_SOCKETS-1:0] count_next;
   socket_mask_t                        count_full;
@@ -312,7 +312,7 @@ module wk_share_coord
   socket_mask_t                        drop_hot;
 
   // Selected results
-  platform_t                           sum_nxt;
+  platform_t                           sum_next;
   share_t                              grant_chosen;
   seq_t                                seq_chosen;
 
@@ -444,22 +444,22 @@ module wk_share_coord
   );
 
   // Pick the issue of the epoch: decreases, keep-alives and probes first, then raises
-  assign first_next = first_hot(issue_first_r);
-  assign second_next = first_hot(issue_second_r);
+  assign first_turn = first_hot(issue_first_r);
+  assign second_turn = first_hot(issue_second_r);
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_ready
     assign probe_ready[socket] = copy_out_r[socket] && in_out[socket];
     assign lower_ready[socket] = copy_contact_r[socket] && in_contact[socket] &&
-        !loss_due[socket] && (entry[socket].target <= entry[socket].committed);
+        !loss_due[socket] && !rise_up[socket];
     assign raise_ready[socket] = copy_contact_r[socket] && in_contact[socket] &&
-        !loss_due[socket] && (entry[socket].target > entry[socket].committed);
+        !loss_due[socket] && rise_up[socket];
   end
 
-  assign first_probe = ((first_next & probe_ready) != '0);
-  assign first_issue = ((first_next & (probe_ready | lower_ready)) != '0);
-  assign first_defer = ((first_next & raise_ready) != '0);
+  assign first_probe = ((first_turn & probe_ready) != '0);
+  assign first_issue = ((first_turn & (probe_ready | lower_ready)) != '0);
+  assign first_defer = ((first_turn & raise_ready) != '0);
   assign second_issue = (issue_first_r == '0) &&
-      ((second_next & in_contact & ~loss_due) != '0);
+      ((second_turn & in_contact & ~loss_due) != '0);
 
   // Choose one table operation, in the order report, reclaim, epoch issue,
   // retry, held issue, and the socket it acts on as a mask
@@ -483,9 +483,9 @@ module wk_share_coord
 
   assign report_pick = take_report ? report_hot : '0;
   assign reclaim_pick = take_reclaim ? first_hot(reclaim_due) : '0;
-  assign raise_pick = (take_second ? second_next : '0) | (take_held ? first_hot(held_ready) : '0);
-  assign decrease_pick = (take_first && !first_probe) ? first_next : '0;
-  assign probe_pick = (take_first && first_probe) ? first_next : '0;
+  assign raise_pick = (take_second ? second_turn : '0) | (take_held ? first_hot(held_ready) : '0);
+  assign decrease_pick = (take_first && !first_probe) ? first_turn : '0;
+  assign probe_pick = (take_first && first_probe) ? first_turn : '0;
   assign retry_pick = take_retry ? first_hot(retry_due) : '0;
   assign issue_pick = raise_pick | decrease_pick | probe_pick | retry_pick;
   assign chosen = report_pick | reclaim_pick | issue_pick;
@@ -500,15 +500,15 @@ module wk_share_coord
   assign report_top = i_port_report_valid ? port_top : loop_top;
 
   // Form every socket's results from the registers, so that the choice only
-  // steers finished values. Each socket first halves the sum of the others'
-  // C, sum - C - 1, into sum and carry words, so that the sum register drives
-  // two gates a socket and every result is one more row of full adders and a
-  // prefix sum. Words are in two's complement over ROOM_W bits.
+  // steers finished values. Each socket first splits sum - C - 1 into
+  // carry-save sum and carry words, so that the sum register drives two gates
+  // a socket and every result is one more row of full adders and a prefix sum.
+  // Words are in two's complement over ROOM_W bits.
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_result
     assign others_sum[socket] = room_t'(sum) ^ ~room_t'(entry[socket].committed);
     assign others_carry[socket] = (room_t'(sum) & ~room_t'(entry[socket].committed)) << 1;
 
-    // Report, with the pending value compared against each term of the largest
+    // Form the report's C and sum, comparing the pending value with each term of the largest
     assign report_pending[socket] = !report_answer[socket] &&
         fast_greater(room_t'(entry[socket].pending), room_t'(floor_r)) && (i_port_report_valid ?
         (fast_greater(room_t'(entry[socket].pending), room_t'(i_port_report.floor_value)) &&
@@ -525,14 +525,14 @@ module wk_share_coord
     assign report_sum[socket] = (entry[socket].state == SOCKET_OUT) ? sum :
         report_pending[socket] ? report_pending_sum[socket] : report_top_sum[socket];
 
-    // Reclaim
+    // Form the reclaim's C and sum
     assign reclaim_value[socket] = (entry[socket].report_seen &&
         fast_greater(room_t'(entry[socket].report_floor), room_t'(floor_r))) ?
         entry[socket].report_floor : floor_r;
     assign reclaim_sum[socket] = PLATFORM_W'(add_three(others_sum[socket], others_carry[socket],
                                                        room_t'(reclaim_value[socket]), 1'b1));
 
-    // Raise. P + C - sum is P + ~others_sum + ~others_carry + 1. The raise
+    // Form the raise's C, grant and sum. P + C - sum is P + ~others_sum + ~others_carry + 1. The raise
     // fits when that less the target is not negative, and a held raise takes
     // C up to P.
     assign rise_up[socket] = fast_greater(room_t'(entry[socket].target),
@@ -605,13 +605,13 @@ module wk_share_coord
 
   // Steer the chosen socket's finished values
   always_comb begin
-    sum_nxt = (op_report || op_reclaim || op_raise) ? '0 : sum;
+    sum_next = (op_report || op_reclaim || op_raise) ? '0 : sum;
     grant_chosen = '0;
     seq_chosen = '0;
     for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-      if (report_pick[socket]) sum_nxt = sum_nxt | report_sum[socket];
-      if (reclaim_pick[socket]) sum_nxt = sum_nxt | reclaim_sum[socket];
-      if (raise_pick[socket]) sum_nxt = sum_nxt | raise_total[socket];
+      if (report_pick[socket]) sum_next = sum_next | report_sum[socket];
+      if (reclaim_pick[socket]) sum_next = sum_next | reclaim_sum[socket];
+      if (raise_pick[socket]) sum_next = sum_next | raise_total[socket];
       if (issue_pick[socket]) begin
         grant_chosen = grant_chosen | grant_value[socket];
         seq_chosen = seq_chosen | grant_seq[socket];
@@ -789,7 +789,7 @@ module wk_share_coord
       mismatch_seen_r <= 1'b0;
       epochs_r <= '0;
     end else if (run) begin
-      sum_r <= sum_nxt;
+      sum_r <= sum_next;
       held_r <= (sum <= i_cfg.platform) ? i_cfg.platform : held;
       start_quiet_r <= start_quiet && ((in_start & ~reclaim_pick) != '0);
       mismatch_seen_r <= mismatch_seen || (op_report && report_mismatch);
@@ -830,16 +830,16 @@ module wk_share_coord
         issue_second_r <= '0;
       end else if (issue_first_r != '0) begin
         if (op_decrease || op_probe) begin
-          issue_first_r <= issue_first_r & ~first_next;
+          issue_first_r <= issue_first_r & ~first_turn;
         end else if (first_defer) begin
-          issue_first_r  <= issue_first_r & ~first_next;
-          issue_second_r <= issue_second_r | first_next;
+          issue_first_r  <= issue_first_r & ~first_turn;
+          issue_second_r <= issue_second_r | first_turn;
         end else if (!first_issue) begin
-          issue_first_r <= issue_first_r & ~first_next;
+          issue_first_r <= issue_first_r & ~first_turn;
         end
       end else if (issue_second_r != '0) begin
-        if (!second_issue || ((raise_pick & second_next) != '0)) begin
-          issue_second_r <= issue_second_r & ~second_next;
+        if (!second_issue || ((raise_pick & second_turn) != '0)) begin
+          issue_second_r <= issue_second_r & ~second_turn;
         end
       end
     end
@@ -944,7 +944,6 @@ module wk_share_coord
     end
   end
 
-
   // Table sum
   a_sum_entries :
   assert property (@(posedge i_clk) !i_rst_n || (CHECK_W'(sum) == entry_total));
@@ -957,15 +956,20 @@ module wk_share_coord
 
   // A raise only from headroom
   a_issue_headroom :
-  assert property (@(posedge i_clk) !run || !issue || (sum_nxt <= sum) ||
-      (sum_nxt <= i_cfg.platform));
+  assert property (@(posedge i_clk) !run || !issue || (sum_next <= sum) ||
+      (sum_next <= i_cfg.platform));
+
+  // The compare with P equal to the plain operator
+  a_below_platform :
+  assert property (@(posedge i_clk) !i_rst_n || (below_platform == (sum < i_cfg.platform)));
 
   // One socket at most, and exactly one for every operation
   a_chosen_one :
-  assert property (@(posedge i_clk) (chosen & (chosen - 1'b1)) == '0);
+  assert property (@(posedge i_clk) !i_rst_n || ((chosen & (chosen - 1'b1)) == '0));
 
   a_chosen_op :
-  assert property (@(posedge i_clk) (chosen != '0) == (op_report || op_reclaim || issue));
+  assert property (@(posedge i_clk) !i_rst_n ||
+      ((chosen != '0) == (op_report || op_reclaim || issue)));
 
   // The start quiet time's flag equal to its compare
   a_start_time :
@@ -982,7 +986,7 @@ module wk_share_coord
 
   // The report's socket as a mask
   a_report_hot :
-  assert property (@(posedge i_clk) !report_valid ||
+  assert property (@(posedge i_clk) !i_rst_n || !report_valid ||
       (report_hot == (socket_mask_t'(1) << report.socket)));
 
   // One report a cycle
@@ -1059,6 +1063,37 @@ module wk_share_coord
     a_loss_time :
     assert property (@(posedge i_clk) !i_rst_n ||
         (loss_expired_r[socket] == (loss_timer_r[socket] >= loss_limit_r)));
+
+    // Prefix sums and compares equal to the plain operators
+    a_report_sum :
+    assert property (@(posedge i_clk) !i_rst_n || (report_sum[socket] ==
+        sum - PLATFORM_W'(entry[socket].committed) + PLATFORM_W'(report_value[socket])));
+
+    a_report_pending :
+    assert property (@(posedge i_clk) !i_rst_n || (report_pending[socket] ==
+        (!report_answer[socket] && (entry[socket].pending > report_top))));
+
+    a_reclaim_sum :
+    assert property (@(posedge i_clk) !i_rst_n || (reclaim_sum[socket] ==
+        sum - PLATFORM_W'(entry[socket].committed) + PLATFORM_W'(reclaim_value[socket])));
+
+    a_rise_up :
+    assert property (@(posedge i_clk) !i_rst_n ||
+        (rise_up[socket] == (entry[socket].target > entry[socket].committed)));
+
+    a_rise_fits :
+    assert property (@(posedge i_clk) !i_rst_n || !rise_up[socket] || (rise_fits[socket] ==
+        (CHECK_W'(sum) + CHECK_W'(entry[socket].target) <=
+         CHECK_W'(i_cfg.platform) + CHECK_W'(entry[socket].committed))));
+
+    a_held_value :
+    assert property (@(posedge i_clk) !i_rst_n || !raise_held[socket] || !below_platform ||
+        (held_value[socket] == SHARE_W'(i_cfg.platform - sum +
+                                         PLATFORM_W'(entry[socket].committed))));
+
+    a_held_above :
+    assert property (@(posedge i_clk) !i_rst_n || !raise_held[socket] ||
+        (held_above[socket] == (held_value[socket] > entry[socket].pending)));
   end
 `endif
   `undef WK_SHARE_COORD_CHECKS
