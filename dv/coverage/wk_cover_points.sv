@@ -750,10 +750,10 @@ bind wk_share_coord wk_cover_share_coord #(
     .in_start  (in_start),
     .in_contact(in_contact),
     .in_out    (in_out),
-    .reclaim   (op == OP_RECLAIM),
-    .probe     (op == OP_PROBE),
-    .retry     ((op == OP_RETRY) && !leave[sel]),
-    .held_raise((op == OP_RAISE) && grant_held && !leave[sel])
+    .reclaim   (op_reclaim),
+    .probe     (op_probe),
+    .retry     ((retry_pick & ~leave) != '0),
+    .held_raise((raise_pick & raise_held & ~leave) != '0)
 );
 
 bind wk_share_rx wk_cover_share_rx u_cover (
