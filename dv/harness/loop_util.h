@@ -198,15 +198,20 @@ struct LogEntry {
   uint32_t time = 0;
 };
 
-// Pop the oldest entry: LOG_DATA_LO first, then LOG_DATA_HI
-inline LogEntry pop_log(Context& ctx) {
-  const uint32_t low = ctx.read(WK_PCU_LOG_DATA_LO);
+// Split LOG_DATA_LO and LOG_DATA_HI into an entry
+inline LogEntry log_entry(uint32_t low, uint32_t high) {
   LogEntry e;
   e.type = static_cast<uint8_t>(low >> 24);
   e.index = static_cast<uint8_t>(low >> 16);
   e.data = static_cast<uint16_t>(low);
-  e.time = ctx.read(WK_PCU_LOG_DATA_HI);
+  e.time = high;
   return e;
+}
+
+// Pop the oldest entry: LOG_DATA_LO first, then LOG_DATA_HI
+inline LogEntry pop_log(Context& ctx) {
+  const uint32_t low = ctx.read(WK_PCU_LOG_DATA_LO);
+  return log_entry(low, ctx.read(WK_PCU_LOG_DATA_HI));
 }
 
 // Sensor codes that change every cycle, or hold still on the sites in `stuck`

@@ -100,7 +100,7 @@ int64_t check_quiet(Context& ctx, ShareBench& b, EdgeWatch& w, int s, int64_t le
   expect_edge_read(ctx, *read, offset, kStateMask, ShareCoordRef::kQuiet, ShareCoordRef::kOut);
   w.step_to(quiet_end + 40);
   expect_no_frame(ctx, w, s, left + 1, quiet_end + kIssueToFrame, "quiet time");
-  expect_event_time(ctx, w.drain_log(), kSocketReclaimed, s, quiet_end + 1, "SOCKET_RECLAIMED");
+  expect_event_time(ctx, w.drain_log(), ShareRef::kSocketReclaimed, s, quiet_end + 1, "SOCKET_RECLAIMED");
   const uint32_t committed = b.p().read(0, share_reg::socket_c(s));
   ctx.check(committed == kFloor, "socket %d reclaimed at C %u, expected F %u", s, committed, kFloor);
   return quiet_end;
@@ -147,7 +147,7 @@ void loss_case(Context& ctx, ShareBench& b, EdgeWatch& w, int offset, bool grant
   expect_edge_read(ctx, *read, offset, kStateMask, ShareCoordRef::kContact, ShareCoordRef::kQuiet);
   w.step_to(loss_edge + 40);
   expect_no_frame(ctx, w, s, loss_edge - 8, loss_edge + kIssueToFrame, "around the loss edge");
-  expect_event_time(ctx, w.drain_log(), kSocketLeft, s, loss_edge + 1, "SOCKET_LEFT");
+  expect_event_time(ctx, w.drain_log(), ShareRef::kSocketLeft, s, loss_edge + 1, "SOCKET_LEFT");
   const uint32_t irq = p.read(0, WK_PCU_IRQ_STATUS);
   ctx.check((irq & WK_PCU_IRQ_SHARE_CONTACT) != 0, "IRQ_STATUS 0x%08x lacks the contact bit after the leave", irq);
   p.write_ok(0, WK_PCU_IRQ_STATUS, WK_PCU_IRQ_SHARE_CONTACT);
@@ -204,8 +204,8 @@ void report_at_loss_case(Context& ctx, ShareBench& b, EdgeWatch& w) {
   w.step_to(loss_edge + 40);
   expect_no_frame(ctx, w, s, loss_edge - 7, loss_edge + kIssueToFrame, "around the loss edge");
   int left = 0;
-  for (const EdgeLogEntry& e : w.drain_log())
-    if (e.type == kShareEventType && (e.data & 7) == kSocketLeft && e.index == s) ++left;
+  for (const LogEntry& e : w.drain_log())
+    if (e.type == ShareRef::kEventType && (e.data & 7) == ShareRef::kSocketLeft && e.index == s) ++left;
   ctx.check(left == 0, "socket %d logged %d SOCKET_LEFT events after an answer at its loss edge", s, left);
   p.fabric.cut(s, false, false);
 }
@@ -250,7 +250,7 @@ void eighth_case(Context& ctx, ShareBench& b, EdgeWatch& w, int offset) {
                    sock_word(ShareCoordRef::kQuiet, next_seq(previous.frame.seq), 8));
   w.step_to(eighth + 40);
   expect_no_frame(ctx, w, s, previous.first + 1, eighth + 40, "eighth grant");
-  expect_event_time(ctx, w.drain_log(), kSocketLeft, s, eighth + 1, "SOCKET_LEFT");
+  expect_event_time(ctx, w.drain_log(), ShareRef::kSocketLeft, s, eighth + 1, "SOCKET_LEFT");
 
   check_quiet(ctx, b, w, s, eighth, offset);
   heal(ctx, b, s);

@@ -7,6 +7,7 @@
 #include <string>
 #include <vector>
 
+#include "loop_util.h"
 #include "share_util.h"
 
 namespace wk {
@@ -28,24 +29,10 @@ struct EdgeReport {
   LinkFrame frame;
 };
 
-// One entry of socket 0's event log
-struct EdgeLogEntry {
-  uint8_t type = 0;
-  uint8_t index = 0;
-  uint16_t data = 0;
-  uint32_t time = 0;
-};
-
 // The specification gives the edge of each issue, but not the edge at which an issued grant enters its slot. The
 // loss test reads the retry's issue edge in SOCK_STATE on both sides and sees its frame begin three cycles later,
 // and every frame check takes that distance.
 constexpr int64_t kIssueToFrame = 3;
-
-// Event kinds of the sharing source, and its entry type
-constexpr uint8_t kShareEventType = 12;
-constexpr uint16_t kMemberLost = 1;
-constexpr uint16_t kSocketLeft = 3;
-constexpr uint16_t kSocketReclaimed = 4;
 
 // Read of one register whose first access cycle is fixed in advance
 struct EdgeRead {
@@ -87,9 +74,7 @@ class EdgeWatch {
 
   // Every entry in socket 0's log, popped; read it only where no event is due, since a pop holds the log's
   // move register for an edge
-  std::vector<EdgeLogEntry> drain_log();
-  // Find the sharing event of one kind and socket among entries; the TIME of the first, or -1
-  static int64_t event_time(const std::vector<EdgeLogEntry>& entries, uint16_t kind, int s);
+  std::vector<LogEntry> drain_log();
 
  private:
   void edge();
@@ -106,15 +91,12 @@ class EdgeWatch {
 // Offset of every timed read from its edge: 0 reads the cycle that the edge ends, 1 the cycle after
 int edge_offset(Context& ctx);
 
-// State field of SOCK_STATE
-inline uint8_t sock_contact(uint32_t word) { return static_cast<uint8_t>(word & WK_PCU_SOCK_STATE_CONTACT_MASK); }
-
 // Check a read taken at `offset` from an edge against the value before and after it
 void expect_edge_read(Context& ctx, const EdgeRead& read, int offset, uint32_t mask, uint32_t before,
                       uint32_t after);
 
 // Check that the log holds exactly one event of a kind for socket s and that its TIME is `time`
-void expect_event_time(Context& ctx, const std::vector<EdgeLogEntry>& entries, uint16_t kind, int s, int64_t time,
+void expect_event_time(Context& ctx, const std::vector<LogEntry>& entries, uint16_t kind, int s, int64_t time,
                        const char* what);
 
 }  // namespace wk

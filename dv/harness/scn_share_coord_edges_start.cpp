@@ -74,10 +74,11 @@ WK_SCENARIO(share_coord_edges_start, "the reclaims that end the start quiet time
 
     // Each socket's reclaim event, loaded one edge after its own reclaim
     w.step_to(end + 60);
-    const std::vector<EdgeLogEntry> entries = w.drain_log();
-    for (int s = 0; s < count; ++s) expect_event_time(ctx, entries, kSocketReclaimed, s, end + s + 1, "SOCKET_RECLAIMED");
-    for (const EdgeLogEntry& e : entries) {
-      if (e.type == kShareEventType) continue;
+    const std::vector<LogEntry> entries = w.drain_log();
+    for (int s = 0; s < count; ++s)
+      expect_event_time(ctx, entries, ShareRef::kSocketReclaimed, s, end + s + 1, "SOCKET_RECLAIMED");
+    for (const LogEntry& e : entries) {
+      if (e.type == ShareRef::kEventType) continue;
       ctx.info("  other entry: type %u index %u data 0x%04x TIME %u", e.type, e.index, e.data, e.time);
       ctx.check(e.time + 8 < static_cast<uint32_t>(end) || e.time > static_cast<uint32_t>(end + count + 8),
                 "an entry of type %u at TIME %u shares the log's arbiter with the reclaims", e.type, e.time);

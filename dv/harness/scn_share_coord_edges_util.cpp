@@ -150,26 +150,16 @@ uint32_t EdgeWatch::read_at(int s, uint16_t addr, int64_t first, const std::stri
   return read->result.rdata;
 }
 
-std::vector<EdgeLogEntry> EdgeWatch::drain_log() {
-  std::vector<EdgeLogEntry> entries;
+std::vector<LogEntry> EdgeWatch::drain_log() {
+  std::vector<LogEntry> entries;
   Platform& p = bench_.p();
   for (int n = 0; n < 200; ++n) {
     const uint32_t low = p.read(0, WK_PCU_LOG_DATA_LO);
-    EdgeLogEntry e;
-    e.type = static_cast<uint8_t>(low >> 24);
-    e.index = static_cast<uint8_t>(low >> 16);
-    e.data = static_cast<uint16_t>(low);
-    e.time = p.read(0, WK_PCU_LOG_DATA_HI);
+    const LogEntry e = log_entry(low, p.read(0, WK_PCU_LOG_DATA_HI));
     if (e.type == 0) break;
     entries.push_back(e);
   }
   return entries;
-}
-
-int64_t EdgeWatch::event_time(const std::vector<EdgeLogEntry>& entries, uint16_t kind, int s) {
-  for (const EdgeLogEntry& e : entries)
-    if (e.type == kShareEventType && (e.data & 7) == kind && e.index == s) return e.time;
-  return -1;
 }
 
 int edge_offset(Context& ctx) {
@@ -189,12 +179,12 @@ void expect_edge_read(Context& ctx, const EdgeRead& read, int offset, uint32_t m
             (offset == 0 ? after : before) & mask);
 }
 
-void expect_event_time(Context& ctx, const std::vector<EdgeLogEntry>& entries, uint16_t kind, int s, int64_t time,
+void expect_event_time(Context& ctx, const std::vector<LogEntry>& entries, uint16_t kind, int s, int64_t time,
                        const char* what) {
   int found = 0;
   int64_t seen = -1;
-  for (const EdgeLogEntry& e : entries) {
-    if (e.type != kShareEventType || (e.data & 7) != kind || e.index != s) continue;
+  for (const LogEntry& e : entries) {
+    if (e.type != ShareRef::kEventType || (e.data & 7) != kind || e.index != s) continue;
     ++found;
     if (seen < 0) seen = e.time;
   }
