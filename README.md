@@ -255,7 +255,10 @@ commit.
 clone with an empty HOME in 73 min 24 s (4,404 s) on 8 cores, on commit
 8cd5b65, whose RTL is that of commit 72c7c1e, against the half-hour aim
 (see Known issues). Nothing else ran on the machine. After that run only
-this README changed.
+this README and the edge tests' harness code changed (commit a07cde3,
+which reads the log through the existing helpers); the edge tests, two
+`log_order` runs, `log_drop_ceiling.3` and `share_s3_start_quiet.1` were
+run on it, and the edge tests' logs equal those of the CI run.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
 commit 72c7c1e. The tool builds for 1,950 ps and its timer checks the constraints'
