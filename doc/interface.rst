@@ -566,10 +566,13 @@ phases then set its power. With the window off, a line off the bin's grid also
 reaches the bin through the side lobes of the rectangular window, and the
 ``N``-point transform of ``x`` weights such a line, and its image, differently
 from ``P_ref``. The target therefore holds for a bin with the window off only
-where every other line is at least 10 dB below the bin's tone. A line 6 to
-14 dB above the tone can move the bin by up to 0.29 dB from ``P_ref`` at ``N``
-from 64 to 256 (``make test``, ``tb_spectrum.14``). With the window on, the
-same bins read within 0.08 dB at ``N`` = 64.
+where every other line is at least 10 dB below the bin's tone. A stronger line
+moves the bin by an amount that grows with the line and with its nearness to
+the tone, so the error then has no bound. In the passband the lines of
+``tb_spectrum.14``, 6 to 14 dB above the tone, move it by up to 0.29 dB at
+``N`` from 64 to 256 (``make test``). A line outside the passband, which the
+decimator removes, keeps its side lobe in ``P_ref`` and acts the same way.
+With the window on, the same bins read within 0.08 dB at ``N`` = 64.
 
 .. _Bin results:
 

@@ -616,18 +616,29 @@ or hang.
   and `ldo_rail_dropout` is scaled by 32 over the core count, so that every
   build sees a droop of about 1.6 codes, and only one droop shape is tested.
   No directed test has a dropout that starts after the crossing.
-- With the window off at N = 64, the bin 0.4 of a spacing from a tone off
-  the bin grid at 0.40 of the output rate reads 0.271 dB from the reference
-  at R = 4 (`tb_spectrum.13`, which fails). The reference transforms N x R
-  input samples and so rejects the tone's negative-frequency image far more
-  strongly than any N-point transform of decimated samples can, and an ideal
-  design differs from it by up to 0.24 dB there.
-- With the window off, the bins of a tone read up to 0.29 dB from the
-  reference where a second line 6 to 14 dB stronger lies elsewhere in the
-  passband (`tb_spectrum.14`, which fails, at N = 64 to 256), by the same
-  mechanism. The specification's "Bin power" holds the target only where
-  every other line is at least 10 dB below the tone, which the requirement's
-  sentence does not say. With the window on every such bin read within
+- With the window off at N = 64, a lone tone off the bin grid near 0.40 of
+  the output rate reads up to 0.32 dB from the reference on a bin half a
+  spacing from it, against the requirement's 0.25 dB. The reference
+  transforms N x R input samples and so rejects the tone's negative-frequency
+  image far more strongly than any N-point transform of decimated samples
+  can. In 524 runs of the spectrum testbench by hand, with tones from 0.38 to
+  0.40 of the output rate, every even R from 4 to 64 and amplitudes of 50 to
+  500 codes, the worst bin read 0.321 dB (R = 52, tone at 0.3986), about the
+  same at every R and amplitude, and bins within a quarter of a spacing of
+  the tone read within 0.25 dB. `tb_spectrum.13` fails on one such bin
+  (0.271 dB at R = 4).
+- With the window off the target needs every other line at least 10 dB
+  below the tone, a condition that the requirement's sentence does not carry.
+  A stronger line moves the tone's bins from the reference by an amount that
+  grows with the line and its nearness to the tone, with no bound, in the
+  passband and outside it. The lines of `tb_spectrum.14`, 6 to 14 dB above
+  the tone elsewhere in the passband, give up to 0.29 dB at N = 64 to 256,
+  and the test fails. Runs of the spectrum testbench by hand on a supply
+  level of 2,048 codes gave 1.56 dB at N = 64 for a line 14 dB above a tone
+  at 0.38 and 0.03 of the output rate from it. A line at 0.6 to 0.8 of the
+  output rate, which the decimator removes while the reference keeps its
+  side lobe, gave 0.30 dB at the tone's own strength and 2.62 dB at 20 dB
+  above it. With the window on every bin of `tb_spectrum.14` read within
   0.071 dB.
 - The requirement's accuracy target is not held for tones within one bin
   spacing of DC, and between one and two spacings only where the block
