@@ -196,9 +196,8 @@ $(BUILD)/tb_dvfs/tb_dvfs: $(RTL_SOURCES) $(HARNESS_DEPS) $(MODEL_DEPS) $(wildcar
 # Testbenches and flows that bring their own rules
 include $(wildcard dv/tb/*/tb.mk dv/*/*.mk syn/*.mk)
 
-# Run the test list; the runner builds what the list needs. The longest
-# sharing tests of the small build take over 15 minutes beside the others.
-TEST_TIMEOUT ?= 1800
+# Run the test list; the runner builds what the list needs
+TEST_TIMEOUT ?= 600
 test:
 	@$(PYTHON) dv/run_tests --jobs $(JOBS) --build $(BUILD) --timeout $(TEST_TIMEOUT)
 
