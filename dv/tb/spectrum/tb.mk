@@ -11,6 +11,8 @@ SPECTRUM_TB_DEPS := $(RTL_SOURCES) $(MODEL_DEPS) \
 
 # Build one chain: sites, bins, folder. The chain reads no signal through VPI,
 # and leaving it out makes the simulation about ten times faster.
+# The root goes to the testbench's own object alone, so that the chain's model
+# built in a mutant copy, under another root, still comes from the compiler cache.
 define spectrum_tb_build
 	@mkdir -p $(@D)
 	@rm -f $@
@@ -18,9 +20,10 @@ define spectrum_tb_build
 	@start=$$(date +%s); \
 	{ $(TB_VERILATE) $(filter-out --vpi,$(TB_FLAGS)) --top-module wk_spectrum_chain -GNUM_SITES=$1 -GNUM_BINS=$2 $(WAIVERS) \
 	    -F rtl/wk_pcu.f dv/tb/spectrum/wk_spectrum_chain.sv $(call cov_verilate,wk_spectrum_chain) \
-	    -CFLAGS "$(CXX_FLAGS) $(SPECTRUM_OPT) -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2 -DWK_ROOT=\\\"$(ROOT)\\\"" \
+	    -CFLAGS "$(CXX_FLAGS) $(SPECTRUM_OPT) -DWK_NUM_SITES=$1 -DWK_NUM_BINS=$2" \
 	    -Mdir $(@D) -o tb_spectrum $(ROOT)/dv/tb/spectrum/tb_spectrum.cpp $(COV_SOURCES) && \
-	  $(MAKE) --no-print-directory -C $(@D) -f Vwk_spectrum_chain.mk; } \
+	  $(MAKE) --no-print-directory -C $(@D) -f Vwk_spectrum_chain.mk \
+	    --eval "tb_spectrum.o: CPPFLAGS += -DWK_ROOT='\"$(ROOT)\"'"; } \
 	  > $(@D)/build.log 2>&1 || { tail -30 $(@D)/build.log; echo "build: $3 FAILED (log in $(@D)/build.log)"; exit 1; }; \
 	echo "build: $3 done in $$(( $$(date +%s) - start )) s"
 endef
