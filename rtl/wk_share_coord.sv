@@ -170,7 +170,8 @@ module wk_share_coord
   socket_mask_t                        issued_r;
   socket_mask_t                        heard_r;
   platform_t                           sum_r;
-  platform_t                           held_r;
+  platform_t                           held_kept_r;
+  logic                                held_check_r;
 
   // Timer limits, compared one edge ahead
   timer_t         [   NUM_SOCKETS-1:0] sent_step;
@@ -359,10 +360,13 @@ module wk_share_coord
     end
   end
 
-  // Read the table and status from their registers
+  // Read the table and status from their registers. The held P takes P after
+  // an edge at which the coordinator acted when the sum is at most P, both read
+  // from their registers after that edge, so that a write of P at the edge
+  // counts and the compare stays off the running sum's path.
   assign entry = entry_r;
   assign sum = sum_r;
-  assign held = held_r;
+  assign held = (held_check_r && (sum <= i_cfg.platform)) ? i_cfg.platform : held_kept_r;
   assign start_quiet = start_quiet_r;
   assign mismatch_seen = mismatch_seen_r;
   assign epochs = epochs_r;
@@ -774,26 +778,37 @@ module wk_share_coord
     start_expired_r <= (start_timer_next >= timer_t'(START_QUIET_CYCLES));
   end
 
-  // Sum, held P and the run status
+  // Sum and the run status
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       sum_r <= i_active_reset ? floor_total_reset : '0;
-      held_r <= i_active_reset ? floor_total_reset : '0;
       start_quiet_r <= i_active_reset;
       mismatch_seen_r <= 1'b0;
       epochs_r <= '0;
     end else if (i_start) begin
       sum_r <= floor_total_r;
-      held_r <= i_cfg.platform;
       start_quiet_r <= 1'b1;
       mismatch_seen_r <= 1'b0;
       epochs_r <= '0;
     end else if (run) begin
       sum_r <= sum_next;
-      held_r <= (sum <= i_cfg.platform) ? i_cfg.platform : held;
       start_quiet_r <= start_quiet && ((in_start & ~reclaim_pick) != '0);
       mismatch_seen_r <= mismatch_seen || (op_report && report_mismatch);
       epochs_r <= epochs + SHARE_EPOCHS_W'(fill_done);
+    end
+  end
+
+  // Keep the held P as each edge leaves it, and whether the coordinator acted
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_kept_r  <= i_active_reset ? floor_total_reset : '0;
+      held_check_r <= 1'b0;
+    end else if (i_start) begin
+      held_kept_r  <= i_cfg.platform;
+      held_check_r <= 1'b1;
+    end else begin
+      held_kept_r  <= held;
+      held_check_r <= i_active;
     end
   end
 

@@ -507,7 +507,8 @@ module wk_cover_share_coord #(
     input logic                   reclaim,
     input logic                   probe,
     input logic                   retry,
-    input logic                   held_raise
+    input logic                   held_raise,
+    input logic                   held_lowered
 );
 
   logic [NUM_SOCKETS-1:0] in_quiet;
@@ -543,6 +544,8 @@ module wk_cover_share_coord #(
   cover property (@(posedge i_clk) i_rst_n && retry);
   held_increase_issued :
   cover property (@(posedge i_clk) i_rst_n && held_raise);
+  held_platform_lowered :
+  cover property (@(posedge i_clk) i_rst_n && held_lowered);
 
 endmodule
 
@@ -753,7 +756,8 @@ bind wk_share_coord wk_cover_share_coord #(
     .reclaim   (op_reclaim),
     .probe     (op_probe),
     .retry     ((retry_pick & ~leave) != '0),
-    .held_raise((raise_pick & raise_held & ~leave) != '0)
+    .held_raise((raise_pick & raise_held & ~leave) != '0),
+    .held_lowered(held_check_r && (held < held_kept_r))
 );
 
 bind wk_share_rx wk_cover_share_rx u_cover (
