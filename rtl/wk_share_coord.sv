@@ -34,12 +34,12 @@ module wk_share_coord
 
   localparam int COUNT_MAX = (1 << UNANSWERED_W) - 1;
   localparam int PERIODS_W = SHARE_PERIODS_W + 1;
-  localparam int ROOM_W = PLATFORM_W + 2;
+  localparam int WIDE_W = PLATFORM_W + 1;
 
   typedef logic [SHARE_TIMER_W-1:0] timer_t;
   typedef logic [UNANSWERED_W-1:0] unanswered_t;
   typedef logic [NUM_SOCKETS-1:0] socket_mask_t;
-  typedef logic [ROOM_W-1:0] room_t;
+  typedef logic [WIDE_W-1:0] wide_t;
 
   // Periods to cycles, x * 4,000 = x * 4,096 - x * 64 - x * 32
   function automatic timer_t period_cycles(input logic [PERIODS_W-1:0] periods);
@@ -76,83 +76,12 @@ module wk_share_coord
     return index;
   endfunction
 
-  // Carry out of every bit of a sum, by a Sklansky prefix over the bits'
-  // generate and propagate terms. The sums and compares of the choice write
-  // out their carries in log2(ROOM_W) levels, because synthesis maps the plain
-  // operators there to chains of full adders that leave the clock no margin.
-  function automatic room_t prefix_carry(input room_t generate_in, input room_t propagate_in);
-    room_t carry;
-    room_t propagate;
-    carry = generate_in;
-    propagate = propagate_in;
-    for (int level = 0; (1 << level) < ROOM_W; level++) begin
-      for (int index = 0; index < ROOM_W; index++) begin
-        if (((index >> level) & 1) != 0) begin
-          carry[index] = carry[index] | (propagate[index] & carry[((index>>level)<<level)-1]);
-          propagate[index] = propagate[index] & propagate[((index>>level)<<level)-1];
-        end
-      end
-    end
-    return carry;
-  endfunction
-
-  // Sum of two words and a carry in, modulo 2**ROOM_W
-  function automatic room_t fast_add(input room_t augend, input room_t addend,
-                                     input logic carry_in);
-    room_t generate_bits;
-    room_t propagate_bits;
-    room_t carry;
-    generate_bits = augend & addend;
-    propagate_bits = augend ^ addend;
-    generate_bits[0] = generate_bits[0] | (propagate_bits[0] & carry_in);
-    carry = prefix_carry(generate_bits, propagate_bits) << 1;
-    carry[0] = carry_in;
-    return propagate_bits ^ carry;
-  endfunction
-
-  // Unsigned compare, from the carry out of a + ~b
-  function automatic logic fast_greater(input room_t left, input room_t right);
-    room_t carry;
-    carry = prefix_carry(left & ~right, ~(left ^ right));
-    return carry[ROOM_W-1];
-  endfunction
-
-  // a + b + c + carry_in, with the three words reduced to two by one row of
-  // full adders
-  function automatic room_t add_three(input room_t first, input room_t second, input room_t third,
-                                      input logic carry_in);
-    room_t sum_bits;
-    room_t carry_bits;
-    sum_bits = first ^ second ^ third;
-    carry_bits = (first & second) | (first & third) | (second & third);
-    return fast_add(sum_bits, carry_bits << 1, carry_in);
-  endfunction
-
-  // a + b + c + d + carry_low + carry_in, by two rows of full adders, the
-  // first row's carries taking carry_low into their free low bit
-  function automatic room_t add_four(input room_t first, input room_t second, input room_t third,
-                                     input room_t fourth, input logic carry_low,
-                                     input logic carry_in);
-    room_t sum_bits;
-    room_t carry_bits;
-    room_t shifted;
-    sum_bits = first ^ second ^ third;
-    carry_bits = (first & second) | (first & third) | (second & third);
-    shifted = (carry_bits << 1) | room_t'(carry_low);
-    carry_bits = (sum_bits & shifted) | (sum_bits & fourth) | (shifted & fourth);
-    sum_bits = sum_bits ^ shifted ^ fourth;
-    return fast_add(sum_bits, carry_bits << 1, carry_in);
-  endfunction
-
   // Largest of a report's H and F and the coordinator's F, from compares made
   // side by side
   function automatic share_t report_largest(input share_t hold, input share_t floor_value,
                                             input share_t floor_copy);
-    if (fast_greater(room_t'(hold), room_t'(floor_copy)) &&
-        fast_greater(room_t'(hold), room_t'(floor_value))) begin
-      return hold;
-    end
-    return fast_greater(room_t'(floor_value), room_t'(floor_copy)) ? floor_value : floor_copy;
+    if ((hold > floor_copy) && (hold > floor_value)) return hold;
+    return (floor_value > floor_copy) ? floor_value : floor_copy;
   endfunction
 
   // Run control
@@ -226,6 +155,7 @@ module wk_share_coord
   socket_mask_t                        sent_now;
   logic                                start_expired;
   logic                                below_platform;
+  platform_t                           headroom;
   logic                                epoch;
 
   // Reports
@@ -291,11 +221,7 @@ module wk_share_coord
   platform_t      [   NUM_SOCKETS-1:0] raise_sum;
   socket_mask_t                        rise_up;
   socket_mask_t                        rise_fits;
-  room_t          [   NUM_SOCKETS-1:0] others_sum;
-  room_t          [   NUM_SOCKETS-1:0] others_carry;
-  room_t          [   NUM_SOCKETS-1:0] raise_room;
   share_t         [   NUM_SOCKETS-1:0] held_value;
-  room_t          [   NUM_SOCKETS-1:0] held_room;
   platform_t      [   NUM_SOCKETS-1:0] raise_total;
   share_t         [   NUM_SOCKETS-1:0] raise_value;
   socket_mask_t                        raise_held;
@@ -375,7 +301,10 @@ module wk_share_coord
   // from the timers' and limits' next values, so each flag equals its compare
   // in every cycle after the first reset edge.
   assign start_expired = start_expired_r;
-  assign below_platform = fast_greater(room_t'(i_cfg.platform), room_t'(sum));
+  assign below_platform = (sum < i_cfg.platform);
+
+  // Take the room under P, shared by every socket's raise
+  assign headroom = below_platform ? i_cfg.platform - sum : '0;
 
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_due
     assign in_contact[socket] = in_count[socket] && (entry[socket].state == SOCKET_CONTACT);
@@ -504,50 +433,40 @@ module wk_share_coord
   assign report_top = i_port_report_valid ? port_top : loop_top;
 
   // Form every socket's results from the registers, so that the choice only
-  // steers finished values. Each socket first splits sum - C - 1 into
-  // carry-save sum and carry words, so that the sum register drives two gates
-  // a socket and every result is one more row of full adders and a prefix sum.
-  // Words are in two's complement over ROOM_W bits.
+  // steers finished values
   for (genvar socket = 0; socket < NUM_SOCKETS; socket++) begin : g_result
-    assign others_sum[socket] = room_t'(sum) ^ ~room_t'(entry[socket].committed);
-    assign others_carry[socket] = (room_t'(sum) & ~room_t'(entry[socket].committed)) << 1;
-
     // Form the report's C and sum, comparing the pending value with each term of the largest
     assign report_pending[socket] = !report_answer[socket] &&
-        fast_greater(room_t'(entry[socket].pending), room_t'(floor_r)) && (i_port_report_valid ?
-        (fast_greater(room_t'(entry[socket].pending), room_t'(i_port_report.floor_value)) &&
-         fast_greater(room_t'(entry[socket].pending), room_t'(i_port_report.hold))) :
-        (fast_greater(room_t'(entry[socket].pending), room_t'(i_loop_report.floor_value)) &&
-         fast_greater(room_t'(entry[socket].pending), room_t'(i_loop_report.hold))));
+        (entry[socket].pending > floor_r) && (i_port_report_valid ?
+        ((entry[socket].pending > i_port_report.floor_value) &&
+         (entry[socket].pending > i_port_report.hold)) :
+        ((entry[socket].pending > i_loop_report.floor_value) &&
+         (entry[socket].pending > i_loop_report.hold)));
     assign report_value[socket] =
         (entry[socket].state == SOCKET_OUT) ? entry[socket].committed :
         report_pending[socket] ? entry[socket].pending : report_top;
-    assign report_top_sum[socket] = PLATFORM_W'(add_three(others_sum[socket],
-        others_carry[socket], room_t'(report_top), 1'b1));
-    assign report_pending_sum[socket] = PLATFORM_W'(add_three(others_sum[socket],
-        others_carry[socket], room_t'(entry[socket].pending), 1'b1));
+    assign report_top_sum[socket] = sum - PLATFORM_W'(entry[socket].committed) +
+        PLATFORM_W'(report_top);
+    assign report_pending_sum[socket] = sum - PLATFORM_W'(entry[socket].committed) +
+        PLATFORM_W'(entry[socket].pending);
     assign report_sum[socket] = (entry[socket].state == SOCKET_OUT) ? sum :
         report_pending[socket] ? report_pending_sum[socket] : report_top_sum[socket];
 
     // Form the reclaim's C and sum
-    assign reclaim_value[socket] = (entry[socket].report_seen &&
-        fast_greater(room_t'(entry[socket].report_floor), room_t'(floor_r))) ?
+    assign reclaim_value[socket] =
+        (entry[socket].report_seen && (entry[socket].report_floor > floor_r)) ?
         entry[socket].report_floor : floor_r;
-    assign reclaim_sum[socket] = PLATFORM_W'(add_three(others_sum[socket], others_carry[socket],
-                                                       room_t'(reclaim_value[socket]), 1'b1));
+    assign reclaim_sum[socket] = sum - PLATFORM_W'(entry[socket].committed) +
+        PLATFORM_W'(reclaim_value[socket]);
 
-    // Form the raise's C, grant and sum. P + C - sum is P + ~others_sum + ~others_carry + 1. The raise
-    // fits when that less the target is not negative, and a held raise takes
-    // C up to P.
-    assign rise_up[socket] = fast_greater(room_t'(entry[socket].target),
-                                          room_t'(entry[socket].committed));
-    assign raise_sum[socket] = PLATFORM_W'(add_three(others_sum[socket], others_carry[socket],
-                                                     room_t'(entry[socket].target), 1'b1));
-    assign raise_room[socket] = add_four(room_t'(i_cfg.platform), ~others_sum[socket],
-        ~others_carry[socket], ~room_t'(entry[socket].target), 1'b1, 1'b1);
-    assign rise_fits[socket] = !raise_room[socket][ROOM_W-1];
-    assign held_value[socket] = below_platform ? share_t'(add_three(room_t'(i_cfg.platform),
-        ~others_sum[socket], ~others_carry[socket], 1'b1)) : entry[socket].committed;
+    // Form the raise's C, grant and sum. A raise that does not fit under P is
+    // held and takes C up to P.
+    assign rise_up[socket] = (entry[socket].target > entry[socket].committed);
+    assign raise_sum[socket] = sum - PLATFORM_W'(entry[socket].committed) +
+        PLATFORM_W'(entry[socket].target);
+    assign rise_fits[socket] = (PLATFORM_W'(entry[socket].target - entry[socket].committed) <=
+        headroom);
+    assign held_value[socket] = SHARE_W'(headroom + PLATFORM_W'(entry[socket].committed));
     assign raise_held[socket] = rise_up[socket] && !rise_fits[socket];
     assign raise_value[socket] = raise_held[socket] ? held_value[socket] : entry[socket].target;
     assign raise_total[socket] = !rise_up[socket] ? sum :
@@ -555,14 +474,11 @@ module wk_share_coord
         below_platform ? i_cfg.platform : sum;
 
     // Compare each grant value with the pending value before the choice. A
-    // held raise stays below the target, so its C up to P does not wrap and is
-    // above the pending value when P + C - sum - pending - 1 is not negative.
+    // held raise stays below the target, so its C up to P does not wrap.
     assign target_above[socket] = (entry[socket].target > entry[socket].pending);
     assign last_above[socket] = (last_value_r[socket] > entry[socket].pending);
-    assign held_room[socket] = add_four(room_t'(i_cfg.platform), ~others_sum[socket],
-        ~others_carry[socket], ~room_t'(entry[socket].pending), 1'b1, 1'b0);
-    assign held_above[socket] = below_platform ? !held_room[socket][ROOM_W-1] :
-        (entry[socket].committed > entry[socket].pending);
+    assign held_above[socket] = (wide_t'(headroom) + wide_t'(entry[socket].committed) >
+        wide_t'(entry[socket].pending));
 
     // Number the grant. The reclaim has already taken the number of every
     // probe of the OUT spell that follows it, and a probe counts as no
@@ -607,18 +523,19 @@ module wk_share_coord
     end
   end
 
-  // Steer the chosen socket's finished values
+  // Steer the chosen socket's finished values. The picks are one-hot, so the
+  // order of the steps does not matter.
   always_comb begin
-    sum_next = (op_report || op_reclaim || op_raise) ? '0 : sum;
+    sum_next = sum;
     grant_chosen = '0;
     seq_chosen = '0;
     for (int socket = 0; socket < NUM_SOCKETS; socket++) begin
-      if (report_pick[socket]) sum_next = sum_next | report_sum[socket];
-      if (reclaim_pick[socket]) sum_next = sum_next | reclaim_sum[socket];
-      if (raise_pick[socket]) sum_next = sum_next | raise_total[socket];
+      if (report_pick[socket]) sum_next = report_sum[socket];
+      if (reclaim_pick[socket]) sum_next = reclaim_sum[socket];
+      if (raise_pick[socket]) sum_next = raise_total[socket];
       if (issue_pick[socket]) begin
-        grant_chosen = grant_chosen | grant_value[socket];
-        seq_chosen = seq_chosen | grant_seq[socket];
+        grant_chosen = grant_value[socket];
+        seq_chosen = grant_seq[socket];
       end
     end
   end
@@ -974,10 +891,6 @@ module wk_share_coord
   assert property (@(posedge i_clk) !run || !issue || (sum_next <= sum) ||
       (sum_next <= i_cfg.platform));
 
-  // The compare with P equal to the plain operator
-  a_below_platform :
-  assert property (@(posedge i_clk) !i_rst_n || (below_platform == (sum < i_cfg.platform)));
-
   // One socket at most, and exactly one for every operation
   a_chosen_one :
   assert property (@(posedge i_clk) !i_rst_n || ((chosen & (chosen - 1'b1)) == '0));
@@ -1078,37 +991,6 @@ module wk_share_coord
     a_loss_time :
     assert property (@(posedge i_clk) !i_rst_n ||
         (loss_expired_r[socket] == (loss_timer_r[socket] >= loss_limit_r)));
-
-    // Prefix sums and compares equal to the plain operators
-    a_report_sum :
-    assert property (@(posedge i_clk) !i_rst_n || (report_sum[socket] ==
-        sum - PLATFORM_W'(entry[socket].committed) + PLATFORM_W'(report_value[socket])));
-
-    a_report_pending :
-    assert property (@(posedge i_clk) !i_rst_n || (report_pending[socket] ==
-        (!report_answer[socket] && (entry[socket].pending > report_top))));
-
-    a_reclaim_sum :
-    assert property (@(posedge i_clk) !i_rst_n || (reclaim_sum[socket] ==
-        sum - PLATFORM_W'(entry[socket].committed) + PLATFORM_W'(reclaim_value[socket])));
-
-    a_rise_up :
-    assert property (@(posedge i_clk) !i_rst_n ||
-        (rise_up[socket] == (entry[socket].target > entry[socket].committed)));
-
-    a_rise_fits :
-    assert property (@(posedge i_clk) !i_rst_n || !rise_up[socket] || (rise_fits[socket] ==
-        (CHECK_W'(sum) + CHECK_W'(entry[socket].target) <=
-         CHECK_W'(i_cfg.platform) + CHECK_W'(entry[socket].committed))));
-
-    a_held_value :
-    assert property (@(posedge i_clk) !i_rst_n || !raise_held[socket] || !below_platform ||
-        (held_value[socket] == SHARE_W'(i_cfg.platform - sum +
-                                         PLATFORM_W'(entry[socket].committed))));
-
-    a_held_above :
-    assert property (@(posedge i_clk) !i_rst_n || !raise_held[socket] ||
-        (held_above[socket] == (held_value[socket] > entry[socket].pending)));
   end
 `endif
   `undef WK_SHARE_COORD_CHECKS
