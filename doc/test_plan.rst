@@ -672,9 +672,19 @@ timeout of 6 periods (12 with the longer epoch), and are listed in
        after the answer of a lowered socket and after a write that raises
        ``P``, with its value from the room under ``P``. ``SHARE_HELD_P`` is
        read in the cycle that the answer's edge ends (seed 1) and in the cycle
-       after (seed 2), when it must read the lowered ``P``. Seed 2 fails,
-       because the block still reads the earlier ``P`` there, and is a known
-       issue
+       after (seed 2), when it must read the lowered ``P``. After every write
+       of ``P``, ``SHARE_HELD_P``, ``SHARE_SUM`` and ``SHARE_PLATFORM`` are
+       read from the second cycle after the write's edge and checked against
+       the rule of the specification's "Changes of P" paragraph, applied at
+       each edge to the coordinator reference's sum. Seed 1 also lowers ``P``
+       at the edge that takes an answer which brings the sum within the earlier
+       ``P`` but not the new one, so ``SHARE_HELD_P`` must keep the value it
+       held before, and then raises and lowers ``P`` with the sum within it,
+       the last time to the sum exactly. A read cannot reach the cycle after a
+       write's edge, because the bus needs a setup cycle between the two, so a
+       held ``P`` that takes a written ``P`` one edge late is not seen. Seed 2
+       fails, because the block still reads the earlier ``P`` after the
+       answer's edge, and is a known issue
 
 Unit testbenches
 ----------------
