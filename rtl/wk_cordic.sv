@@ -140,8 +140,31 @@ module wk_cordic
 
   // Step the angle and take the next direction from it
   for (genvar step = 1; step < ITERATIONS - 1; step++) begin : g_angle
+    localparam data_t DOWN = -ARC[step];
+    localparam data_t UP = ARC[step];
+
+    // Form both steps side by side, each in two halves, and pick one by the
+    // registered direction. Chosen by the angle's own sign ahead of a single
+    // adder, the sign's fan-out and a full-width carry chain missed the clock
+    // at 16 sites.
+    logic [LOW_W:0] down_low;
+    logic [LOW_W:0] up_low;
+    logic [HIGH_W-1:0] down_high_carry;
+    logic [HIGH_W-1:0] down_high_plain;
+    logic [HIGH_W-1:0] up_high_carry;
+    logic [HIGH_W-1:0] up_high_plain;
+    data_t z_down;
+    data_t z_up;
     data_t z_next;
-    assign z_next = (z_r[step] >= 0) ? z_r[step] - ARC[step] : z_r[step] + ARC[step];
+    assign down_low = {1'b0, z_r[step][LOW_W-1:0]} + {1'b0, DOWN[LOW_W-1:0]};
+    assign up_low = {1'b0, z_r[step][LOW_W-1:0]} + {1'b0, UP[LOW_W-1:0]};
+    assign down_high_plain = z_r[step][DATA_W-1:LOW_W] + DOWN[DATA_W-1:LOW_W];
+    assign down_high_carry = z_r[step][DATA_W-1:LOW_W] + DOWN[DATA_W-1:LOW_W] + HIGH_W'(1);
+    assign up_high_plain = z_r[step][DATA_W-1:LOW_W] + UP[DATA_W-1:LOW_W];
+    assign up_high_carry = z_r[step][DATA_W-1:LOW_W] + UP[DATA_W-1:LOW_W] + HIGH_W'(1);
+    assign z_down = {down_low[LOW_W] ? down_high_carry : down_high_plain, down_low[LOW_W-1:0]};
+    assign z_up = {up_low[LOW_W] ? up_high_carry : up_high_plain, up_low[LOW_W-1:0]};
+    assign z_next = turn_r[step] ? z_down : z_up;
 
     always_ff @(posedge i_clk) begin
       turn_r[step+1] <= z_next >= 0;

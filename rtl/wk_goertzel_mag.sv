@@ -115,13 +115,16 @@ module wk_goertzel_mag
   logic        [               BYTE_POS_W-1:0] byte_nxt;
   logic        [                 COARSE_W-1:0] coarse_r;
   logic        [                          2:0] bit_nxt;
+  logic        [                   FRAC_W-1:0] fraction_nxt;
   exp_t                                        exp_lead_r;
   logic                                        zero_lead_r;
-  logic        [                   FRAC_W-1:0] fraction_r;
+  logic        [             TABLE_REST_W-1:0] fraction_rest_r;
   exp_t                                        exp_frac_r;
   logic                                        zero_frac_r;
   logic        [             TABLE_BASE_W-1:0] table_base;
   logic        [             TABLE_STEP_W-1:0] table_step;
+  logic        [             TABLE_BASE_W-1:0] table_base_r;
+  logic        [             TABLE_STEP_W-1:0] table_step_r;
   logic        [             TABLE_BASE_W-1:0] base_r;
   logic        [TABLE_STEP_W+TABLE_REST_W-1:0] slope_r;
   exp_t                                        exp_table_r;
@@ -285,22 +288,28 @@ module wk_goertzel_mag
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    fraction_r  <= FRAC_W'((coarse_r << (3'd7 - bit_nxt)) >> (COARSE_W - 1 - FRAC_W));
-    exp_frac_r  <= exp_lead_r + exp_t'(bit_nxt);
-    zero_frac_r <= zero_lead_r;
-  end
+  assign fraction_nxt = FRAC_W'((coarse_r << (3'd7 - bit_nxt)) >> (COARSE_W - 1 - FRAC_W));
 
-  // Look up the log of the fraction
+  // Look up the log of the fraction as it is registered. Looked up from the
+  // register, the table's fan-out and the multiply behind it had no margin at
+  // 16 sites.
   wk_log2_table u_table (
-      .i_index(fraction_r[FRAC_W-1-:TABLE_INDEX_W]),
+      .i_index(fraction_nxt[FRAC_W-1-:TABLE_INDEX_W]),
       .o_base (table_base),
       .o_step (table_step)
   );
 
   always_ff @(posedge i_clk) begin
-    base_r       <= table_base;
-    slope_r      <= table_step * fraction_r[TABLE_REST_W-1:0];
+    fraction_rest_r <= fraction_nxt[TABLE_REST_W-1:0];
+    table_base_r    <= table_base;
+    table_step_r    <= table_step;
+    exp_frac_r      <= exp_lead_r + exp_t'(bit_nxt);
+    zero_frac_r     <= zero_lead_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    base_r       <= table_base_r;
+    slope_r      <= table_step_r * fraction_rest_r;
     exp_table_r  <= exp_frac_r;
     zero_table_r <= zero_frac_r;
   end

@@ -78,6 +78,8 @@ module wk_goertzel_pipe
   logic [SLOT_W-1:0] stage1_slot_r;
   logic stage1_last_r;
   part_t [SLICES-1:0] part_r;
+  part_t top_positive;
+  part_t top_negative;
   state_t stage1_diff_r;
 
   // Stage 2: low slices summed with the rounding constant
@@ -134,6 +136,13 @@ module wk_goertzel_pipe
     end
   end
 
+  // Form the top slice's product for either value of its sign bit and pick
+  // one by the sign. Taken into the multiply, the sign's fan-out ahead of the
+  // partial products had no margin at 16 sites.
+  assign top_positive = operand_coef_r * $signed({1'b0, operand_s1_r[GSTATE_W-2-:SLICE_W-1]});
+  assign top_negative = operand_coef_r * $signed({1'b0, operand_s1_r[GSTATE_W-2-:SLICE_W-1]}) -
+      (PART_W'(operand_coef_r) <<< (SLICE_W - 1));
+
   // Multiply the coefficient by each slice; the top slice carries the sign
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -149,7 +158,7 @@ module wk_goertzel_pipe
     for (int slice = 0; slice < SLICES - 1; slice++) begin
       part_r[slice] <= operand_coef_r * $signed({1'b0, operand_s1_r[slice*SLICE_W+:SLICE_W]});
     end
-    part_r[SLICES-1] <= operand_coef_r * $signed(operand_s1_r[GSTATE_W-1-:SLICE_W]);
+    part_r[SLICES-1] <= operand_s1_r[GSTATE_W-1] ? top_negative : top_positive;
     stage1_diff_r <= GSTATE_W'(i_x) - operand_s2_r;
   end
 

@@ -31,7 +31,10 @@ module wk_phase_lane
 );
 
   localparam int MIX_W = PHASE_SAMPLE_W + PHASE_TABLE_W;
-  localparam int DIFF_W = PHASE_FILTER_W + 2;
+  localparam int FILTER_LOW_W = PHASE_FILTER_W / 2;
+  localparam int FILTER_HIGH_W = PHASE_FILTER_W - FILTER_LOW_W;
+  localparam int COUNT_LOW_W = PHASE_LOCK_W / 2;
+  localparam int COUNT_HIGH_W = PHASE_LOCK_W - COUNT_LOW_W;
   localparam int VALUE_W = PHASE_FILTER_W - PHASE_FILTER_FRAC;
   localparam int LOCK_W = VALUE_W + 4;
   localparam int NORM_W = PHASE_FILTER_W + PHASE_ERROR_FRAC;
@@ -79,6 +82,28 @@ module wk_phase_lane
       return SCALE_W'(PHASE_SCALE_MAX);
     end
     return SCALE_W'(base - PHASE_SHIFT_W'(PHASE_SCALE_BASE));
+  endfunction
+
+  // Negate in two halves, the upper one formed with and without the lower carry
+  function automatic filter_t negate_halves(input filter_t value);
+    logic [FILTER_LOW_W-1:0] low;
+    logic [FILTER_HIGH_W-1:0] high_plain;
+    logic [FILTER_HIGH_W-1:0] high_carry;
+    low = -value[FILTER_LOW_W-1:0];
+    high_plain = ~value[PHASE_FILTER_W-1:FILTER_LOW_W];
+    high_carry = -value[PHASE_FILTER_W-1:FILTER_LOW_W];
+    return {(value[FILTER_LOW_W-1:0] == '0) ? high_carry : high_plain, low};
+  endfunction
+
+  // Add 2 to a count in two halves, with the carry out on top
+  function automatic logic [PHASE_LOCK_W:0] plus_two(input logic [PHASE_LOCK_W-1:0] value);
+    logic [COUNT_LOW_W:0] low;
+    logic [COUNT_HIGH_W:0] high_plain;
+    logic [COUNT_HIGH_W:0] high_carry;
+    low = {1'b0, value[COUNT_LOW_W-1:0]} + (COUNT_LOW_W + 1)'(2);
+    high_plain = {1'b0, value[PHASE_LOCK_W-1:COUNT_LOW_W]};
+    high_carry = {1'b0, value[PHASE_LOCK_W-1:COUNT_LOW_W]} + (COUNT_HIGH_W + 1)'(1);
+    return {low[COUNT_LOW_W] ? high_carry : high_plain, low[COUNT_LOW_W-1:0]};
   endfunction
 
   // Leading zeros of a word, 31 for zero
@@ -163,6 +188,10 @@ module wk_phase_lane
   logic         [     PHASE_LOCK_W-1:0] unlock_limit_r;
   logic         [     PHASE_LOCK_W-1:0] count_r;
   logic         [     PHASE_LOCK_W-1:0] count_nxt;
+  logic         [     PHASE_LOCK_W-1:0] count_up;
+  logic         [       PHASE_LOCK_W:0] count_two;
+  logic                                 lock_reach_nxt;
+  logic                                 unlock_reach_nxt;
   logic signed  [           LOCK_W-1:0] value_i;
   logic signed  [           LOCK_W-1:0] value_q;
   logic signed  [           LOCK_W-1:0] amp_min;
@@ -186,14 +215,19 @@ module wk_phase_lane
   table_value_t                         sin_r;
   mix_t                                 mix_i_r;
   mix_t                                 mix_q_r;
-  logic signed  [           DIFF_W-1:0] diff_i;
-  logic signed  [           DIFF_W-1:0] diff_q;
+  filter_t                              mix_i_scaled;
+  filter_t                              mix_q_scaled;
+  logic         [   PHASE_FILTER_W-1:0] shift_mask;
+  logic                                 borrow_i;
+  logic                                 borrow_q;
   filter_t                              filter_i_r;
   filter_t                              filter_q_r;
   filter_t                              filter_i_nxt;
   filter_t                              filter_q_nxt;
   logic signed  [     PHASE_FILTER_W:0] sum_iq;
   logic signed  [     PHASE_FILTER_W:0] diff_iq;
+  filter_t                              neg_i;
+  filter_t                              neg_q;
   logic         [   PHASE_FILTER_W-1:0] abs_i;
   logic         [   PHASE_FILTER_W-1:0] abs_q;
   logic                                 i_larger;
@@ -310,8 +344,8 @@ module wk_phase_lane
     end else begin
       lock_limit_r   <= PHASE_LOCK_W'(i_loop.lock_count) << scale;
       unlock_limit_r <= PHASE_LOCK_W'(i_loop.unlock_count) << scale;
-      lock_reach_r   <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, lock_limit_r};
-      unlock_reach_r <= ({1'b0, count_nxt} + 1'b1) >= {1'b0, unlock_limit_r};
+      lock_reach_r   <= lock_reach_nxt;
+      unlock_reach_r <= unlock_reach_nxt;
     end
   end
 
@@ -329,15 +363,29 @@ module wk_phase_lane
     end
   end
 
+  // Take whether the next count plus one reaches each limit from the count
+  // itself, for each choice of the next count, so that neither sum waits for
+  // the choice.
+  assign count_up  = (count_r == LOCK_MAX) ? LOCK_MAX : count_r + 1'b1;
+  assign count_two = plus_two(count_r);
+
   always_comb begin
     if ((lock_nxt != lock_r) || (state_r != TRACK_RUN)) begin
       count_nxt = '0;
+      lock_reach_nxt = lock_limit_r <= PHASE_LOCK_W'(1);
+      unlock_reach_nxt = unlock_limit_r <= PHASE_LOCK_W'(1);
     end else if ((lock_good && !lock_r) || (lock_bad && lock_r)) begin
-      count_nxt = (count_r == LOCK_MAX) ? LOCK_MAX : count_r + 1'b1;
+      count_nxt = count_up;
+      lock_reach_nxt = (count_r == LOCK_MAX) || (count_two >= {1'b0, lock_limit_r});
+      unlock_reach_nxt = (count_r == LOCK_MAX) || (count_two >= {1'b0, unlock_limit_r});
     end else if (lock_r && (count_r != '0)) begin
       count_nxt = count_r - 1'b1;
+      lock_reach_nxt = count_r >= lock_limit_r;
+      unlock_reach_nxt = count_r >= unlock_limit_r;
     end else begin
       count_nxt = '0;
+      lock_reach_nxt = lock_limit_r <= PHASE_LOCK_W'(1);
+      unlock_reach_nxt = unlock_limit_r <= PHASE_LOCK_W'(1);
     end
   end
 
@@ -475,15 +523,25 @@ module wk_phase_lane
   assign sin_nxt = sin_quadrant[1] ? -$signed({1'b0, sin_quarter}) : $signed({1'b0, sin_quarter});
   assign cos_nxt = cos_quadrant[1] ? -$signed({1'b0, cos_quarter}) : $signed({1'b0, cos_quarter});
 
-  // Filter the products into I and Q
-  assign diff_i = (DIFF_W'(mix_i_r) <<< PHASE_FILTER_FRAC) - DIFF_W'(filter_i_r);
-  assign diff_q = (DIFF_W'(mix_q_r) <<< PHASE_FILTER_FRAC) - DIFF_W'(filter_q_r);
-  assign filter_i_nxt = filter_i_r + PHASE_FILTER_W'(diff_i >>> low_pass_shift);
-  assign filter_q_nxt = filter_q_r + PHASE_FILTER_W'(diff_q >>> low_pass_shift);
+  // Filter the products into I and Q. The step (M - F) >>> s is formed as
+  // (M >>> s) - (F >>> s), less 1 where the bits that the shift drops are
+  // lower in M than in F. That keeps the subtraction out of the shifter's
+  // input, where its carry chain and the shift missed the clock at 16 sites.
+  assign mix_i_scaled = PHASE_FILTER_W'(mix_i_r) <<< PHASE_FILTER_FRAC;
+  assign mix_q_scaled = PHASE_FILTER_W'(mix_q_r) <<< PHASE_FILTER_FRAC;
+  assign shift_mask = ~({PHASE_FILTER_W{1'b1}} << low_pass_shift);
+  assign borrow_i = (mix_i_scaled & shift_mask) < (filter_i_r & shift_mask);
+  assign borrow_q = (mix_q_scaled & shift_mask) < (filter_q_r & shift_mask);
+  assign filter_i_nxt = filter_i_r + (mix_i_scaled >>> low_pass_shift) -
+      (filter_i_r >>> low_pass_shift) - filter_t'(borrow_i);
+  assign filter_q_nxt = filter_q_r + (mix_q_scaled >>> low_pass_shift) -
+      (filter_q_r >>> low_pass_shift) - filter_t'(borrow_q);
 
   // Pick the larger of |I| and |Q| from the sum and difference, with no negation before the compare
-  assign abs_i = filter_i_r[PHASE_FILTER_W-1] ? -filter_i_r : filter_i_r;
-  assign abs_q = filter_q_r[PHASE_FILTER_W-1] ? -filter_q_r : filter_q_r;
+  assign neg_i = negate_halves(filter_i_r);
+  assign neg_q = negate_halves(filter_q_r);
+  assign abs_i = filter_i_r[PHASE_FILTER_W-1] ? neg_i : filter_i_r;
+  assign abs_q = filter_q_r[PHASE_FILTER_W-1] ? neg_q : filter_q_r;
   assign sum_iq = (PHASE_FILTER_W + 1)'(filter_i_r) + (PHASE_FILTER_W + 1)'(filter_q_r);
   assign diff_iq = (PHASE_FILTER_W + 1)'(filter_i_r) - (PHASE_FILTER_W + 1)'(filter_q_r);
 
@@ -554,7 +612,7 @@ module wk_phase_lane
       filter_i_r <= filter_i_nxt;
       filter_q_r <= filter_q_nxt;
       norm_r     <= i_larger ? abs_i : abs_q;
-      neg_q_r    <= -filter_q_r;
+      neg_q_r    <= neg_q;
       zero_r     <= norm_r == '0;
       lead_bit_r <= highest_bit(norm_r);
       error_in_r <= neg_q_r;
