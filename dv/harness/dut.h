@@ -142,13 +142,14 @@ class Dut {
     top_->eval();
   }
 
+  // Lower the clock without evaluating. No logic acts on the falling edge, and settle() evaluates
+  // before the next rise, so an evaluation here would only repeat the input logic.
   void rise() {
     context_->timeInc(1);
     top_->i_clk = 1;
     top_->eval();
     context_->timeInc(1);
     top_->i_clk = 0;
-    top_->eval();
   }
 
   bool finished() const { return context_->gotFinish(); }

@@ -3,6 +3,7 @@
 
 #include <cstdio>
 #include <cstdlib>
+#include <utility>
 
 namespace wk {
 
@@ -54,8 +55,11 @@ Context::Context(const Options& options, uint64_t cycle_limit)
 }
 
 void Context::step(uint64_t cycles) {
+  static const PortSample blank;
   for (uint64_t n = 0; n < cycles; ++n) {
-    PortSample s;
+    // Start from a blank sample in storage kept between cycles, which saves allocating every vector
+    PortSample& s = next_;
+    s = blank;
     s.cycle = cycle_;
     s.rst_n = !reset_low_;
     dut.read(s);
@@ -87,7 +91,7 @@ void Context::step(uint64_t cycles) {
     checks.edge(s, plants, mirror);
     model.edge(s);
     for (auto& hook : after_edge) hook(s);
-    last_ = s;
+    std::swap(last_, s);
 
     if (opt.progress > 0 && cycle_ % static_cast<uint64_t>(opt.progress) == 0) {
       std::printf("  ... cycle %llu, model errors %d, invariant violations %llu\n",

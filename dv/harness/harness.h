@@ -95,6 +95,7 @@ class Context {
   uint64_t cycle_limit_;
   bool reset_low_ = true;
   PortSample last_;
+  PortSample next_;
   std::vector<std::string> failures_;
   uint64_t failures_total_ = 0;
 };
