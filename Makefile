@@ -82,11 +82,14 @@ SIM_CXX_FLAGS_TOP := -std=c++17 -I$(ROOT)/dv/harness -I$(ROOT)/dv/model -I$(ROOT
 # Optimization of the model's per-cycle code, its set-up code, the Verilator
 # runtime and the harness. The per-cycle code stays at -O1, because at -O0 the
 # default build's tests ran four to five times slower, and with coverage counts
-# -O2 ran them no faster for 1.7 times the compile time.
+# -O2 ran them no faster for 1.7 times the compile time. The runtime is built at
+# -O3, which unrolls the assertion-control query that every cover property makes
+# twice a cycle. The harness is built at -O2, so that its bit vectors and small
+# accessors are inlined.
 SIM_OPT_FAST ?= -O1
 SIM_OPT_SLOW ?= -O0
-SIM_OPT_GLOBAL ?= -O1
-SIM_OPT_HARNESS ?= -Os
+SIM_OPT_GLOBAL ?= -O3
+SIM_OPT_HARNESS ?= -O2
 
 # Library headers that the harness files read, compiled once per build. Parsing
 # them was most of each harness file's compile time. The harness's own headers
@@ -122,7 +125,7 @@ endef
 
 # Rebuild every model when its instrumentation or optimization changes
 MODEL_OPTIONS := $(BUILD)/model_options.txt
-MODEL_OPTIONS_TEXT := COVERAGE=$(COVERAGE) SIM_OPT_FAST=$(SIM_OPT_FAST) SIM_OPT_SLOW=$(SIM_OPT_SLOW) SIM_OPT_GLOBAL=$(SIM_OPT_GLOBAL)
+MODEL_OPTIONS_TEXT := COVERAGE=$(COVERAGE) SIM_OPT_FAST=$(SIM_OPT_FAST) SIM_OPT_SLOW=$(SIM_OPT_SLOW) SIM_OPT_GLOBAL=$(SIM_OPT_GLOBAL) SIM_OPT_HARNESS=$(SIM_OPT_HARNESS)
 $(shell mkdir -p $(BUILD) && { echo '$(MODEL_OPTIONS_TEXT)' | cmp -s - $(MODEL_OPTIONS) || echo '$(MODEL_OPTIONS_TEXT)' > $(MODEL_OPTIONS); })
 MODEL_DEPS := $(MODEL_OPTIONS) $(COV_SV) $(COV_CPP)
 
