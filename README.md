@@ -24,8 +24,7 @@ sharing between sockets to the features of release 1.2, which brought
 phase-aligned clock stretching, and fixes the phase trackers' false lock at
 low tones, programs their clamp range in fractions of a bin spacing and
 mends the 16-site timing paths of release 1.2 (the timestamp, the log's time
-capture and the CORDIC). The 16-site build now misses in the sharing
-coordinator instead, as the known issues say. With the sharing strap low, sharing
+capture and the CORDIC). With the sharing strap low, sharing
 is disabled at reset and the block behaves as release 1.2 at every other
 port and register, except that `BUILD` reads release 1.3, bits 13 and 14 of
 `IRQ_ENABLE` can be written, the sharing region at 0xD000 is mapped, the
@@ -163,11 +162,15 @@ describes the options and plant models.
 ## Measured results
 
 Figures from the default build unless a row says otherwise, with the make
-target that measured each. The RTL is that of commit 72c7c1e: release 1.3
+target that measured each. The RTL is that of commit c2aa10d: release 1.3
 (commit efa2580) with `CAP_STATUS` pairing the budget and the binding input
-of one cycle, and the sharing coordinator taking the floor from a copy of
-its own and forming every socket's results side by side. The rows of the test count, lint, mutants, coverage and the proofs
-as a whole are from the run of `.ci/run` given below the table. The five-cycle
+of one cycle, the sharing coordinator taking the floor from a copy of its
+own, forming every socket's results side by side and taking `SHARE_HELD_P`
+from the sum and `P` after each edge, and the angle steps of the CORDIC, the
+magnitude engines, the Goertzel pipelines and the phase lanes restructured
+for the 16-site clock with every register's cycle and value unchanged. The
+rows of the test count, lint, mutants, coverage and the proofs as a whole
+are from the run of `.ci/run` given below the table. The five-cycle
 and sharing rows of `make test` are from the logs of release 1.3's run of
 `.ci/run` on commit 962fbee and were not read again from this run's logs.
 The spectrum rows come from runs of their tests against the reference as it
@@ -178,11 +181,13 @@ only the sharing coordinator, the sharing register region, the wiring of
 the coordinator's start through the register file, wk_share and the top
 level, and three assertions of the telemetry and resonance units, and
 after efa2580 the capping unit's binding output to the status read and the
-coordinator. The rows of `make measure` were run for release 1.2 on
+coordinator, and after 72c7c1e the restructured units above. The tests of
+`make test` that those rows name passed again in the `.ci/run` below, but
+their figures were not read again from that run's logs. The rows of `make measure` were run for release 1.2 on
 commit c0503b1 and were not run again for release 1.3, except its sharing
 runs, which were run on the RTL of efa2580 with the runner of `make measure`,
 without coverage counts, on a machine loaded by other runs (all ten pass). The rows of synthesis, layout, equivalence and the
-gate-level test are from commit 72c7c1e unless the row names another
+gate-level test are from commit c2aa10d unless the row names another
 commit.
 
 | Figure | Requirement | Measured | Target |
@@ -221,47 +226,44 @@ commit.
 | A lost socket's excess given to the others | within the loss time plus the quiet time plus two epochs, 47 periods at the defaults (architecture, Budget sharing between sockets) | 36.2 periods after the cut in both directions, 36.1 with only the direction toward socket 0 cut; 36.17 at eight sockets (`make measure`, `small.share_contact.11`) | `make test` (`small.share_contact.1` to `.3`) |
 | Five-cycle bound with sharing on | at most 5 cycles, unchanged | 5 edges on every one of 5,973 crossings at socket 0 of the two-socket build and 3,000 at a member of eight; with grants, reports and probes moving on the link, 5 edges on every one of 1,149 crossings at three sockets and 965 at two with loss, bit errors and back-pressure | `make test` (`sockets2.droop_bound.3`, `small.droop_bound.4`, `small.share_droop.1`, `.2`) |
 | Grants against the package budget | never above it, equal to the model's allocation | held at every edge of every scenario, checked by the harness against the capping model's budget of each pass | `make test` |
-| Unit and top-level tests | all pass | 509 tests: 505 passed, and `tb_spectrum.13`, `tb_spectrum.14`, `sites1.phase_damp_unlock.2` and `small.share_coord_edges_held.2` failed as known issues, built with an empty compiler cache in 1,555 s and run with coverage counts, 3,480 s in all | `make test` |
+| Unit and top-level tests | all pass | 509 tests: 506 passed, and `tb_spectrum.13`, `tb_spectrum.14` and `sites1.phase_damp_unlock.2` failed as known issues, built with an empty compiler cache and run with coverage counts in 1,235 s in all, the 21 model builds sharing the job slots with the tests, each test within the 600 s limit | `make test` |
 | Lint | clean on every build | 9 builds clean in Verilator -Wall and slang | `make lint` |
 | Latches, loops, undriven or multiply driven nets | none | none | `make elab` |
-| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 745 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
-| Size at the slow corner | none given | 546,893 cells (109,203 registers), 73,580.6 um2 | `make synth` |
-| Setup slack at 2.5 ns, slow corner | no negative slack | +105.1 ps by the synthesis tool's own timer, in a phase lane, with wk_share at +252.2 ps (the coordinator +298.8 ps, its running sum +321.1 ps); +636.6 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,233.0 ps and the droop-bypass register +1,077.1 ps by OpenSTA. The socket straps are untimed, since the specification holds them stable around the last reset edge and while the block runs | `make synth` |
-| Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 23 paths from flip-flops into the RAM macros' address, write data and enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
-| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | 932,545 cells (182,689 registers), 124,502.1 um2; -202.4 ps by the synthesis tool's own timer, a miss on 5 endpoints, bits of the CORDIC's angle pipeline (a known issue); the sharing coordinator +181.1 ps and its running sum +224.4 ps; +390.7 ps by OpenSTA; hold before repair -13.8 ps on 25 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sites16` |
-| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 613,350 cells (124,449 registers), 82,875.3 um2; +89.8 ps by the synthesis tool's own timer, in a Goertzel recursion pipeline, the sharing coordinator +284.2 ps; +636.8 ps by OpenSTA | `make synth SYNTH_BUILD=cores64` |
-| Hold slack of the 64-core build, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 24 paths, all into RAM macro pins (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
-| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 522,058 cells (105,883 registers), 70,705.5 um2; +112.4 ps by the synthesis tool's own timer, in a phase lane, the sharing coordinator +238.6 ps and its running sum +343.0 ps; +645.4 ps by OpenSTA; hold before repair -13.7 ps on 23 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
-| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 145,192 cells and the 2 RAM macros at 41.9% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 212,629 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
-| Setup slack after layout, slow corner (WC) | no negative slack | +203.0 ps, total 0; ports timed against the integrator's registers, worst input path +215.8 ps; +136.9 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
-| Hold slack after layout, fast corner (BC) | no negative slack | +7.0 ps, total 0 (+25.5 ps at WC); worst output path +53.2 ps; +6.9 ps at 4 cores, 2 sites and 8 bins (+14.0 ps at WC) | `make pnr` |
-| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 129,492 cells, 173 s on two threads under a load average of 16 to 23 | `make equiv` (`equiv-reduced`) |
-| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 145,194 cells with the 2 RAM macros, 107 s on three threads | `make equiv` (`equiv-routed`) |
-| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 212,631 cells with the 2 RAM macros, 151 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
-| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On commit 72c7c1e wk_share, the one unit whose RTL differs from commit 1aa0c53, equivalent at 33,020 cells in 30 s on two threads. The top (507 cells), wk_regs (44,427) and wk_cap (6,098), whose RTL is the same byte for byte in commits 1aa0c53 and 72c7c1e, were proved on 1aa0c53 in 31 s with the earlier wk_share. wk_telem (12,493 cells) and wk_resdet (21,356) were proved on efa2580, and the other 9 units on 5059c3f, whose RTL of those units is the same byte for byte, 15 netlists of 527,360 cells equivalent in 1,060 s, wk_goertzel (215,489 cells) the longest at 743 s | `make equiv` (`equiv-default`; on 72c7c1e its proof `default_share` alone) |
+| Deliberate test bugs | every one killed or proved equivalent, at most two waived | 48 rows: 43 killed, 4 proved equivalent (m001, m034, m040, and m027 under held sweep settings), 1 waived as equivalent (m002), in 234 s; the 6 rows of release 1.3 (m046, m047, m049 to m052) are 3 control and 3 datapath, every one killed by the test its row names | `make mutants` |
+| Size at the slow corner | none given | 543,533 cells (109,332 registers), 73,400.9 um2 | `make synth` |
+| Setup slack at 2.5 ns, slow corner | no negative slack | +61.9 ps by the synthesis tool's own timer, in a phase lane, with wk_share at +141.7 ps (the coordinator and its running sum +234.0 ps); +658.9 ps by OpenSTA on the same netlist with the RAM macros, an ideal clock and no parasitics; the held VID into the sequencers +1,259.2 ps and the droop-bypass register +1,047.6 ps by OpenSTA. The socket straps are untimed, since the specification holds them stable around the last reset edge and while the block runs | `make synth` |
+| Hold slack, fast corner | no negative slack | -13.8 ps before any hold repair (OpenSTA, ideal clock), on 22 paths from flip-flops into the RAM macros' address, write data and enable pins, so the target fails before layout (a known issue); no path between flip-flops misses; met after layout at the reduced sizes | `make synth` |
+| Size and setup slack at 2.5 ns of the 16-site build, slow corner | no negative slack | 932,112 cells (182,946 registers), 124,722.7 um2; +40.5 ps by the synthesis tool's own timer, in a phase lane (a known issue gives the margins), the CORDIC +88.3 ps, the magnitude engines +50.3 ps, the sharing coordinator +156.7 ps and its running sum +205.6 ps; +643.0 ps by OpenSTA; hold before repair -18.8 ps on 26 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sites16` |
+| Size and setup slack at 2.5 ns of the 64-core build, slow corner | no negative slack | 618,161 cells (124,578 registers), 83,039.6 um2; +66.8 ps by the synthesis tool's own timer, in a phase lane, the sharing coordinator and its running sum +127.3 ps; +642.6 ps by OpenSTA | `make synth SYNTH_BUILD=cores64` |
+| Hold slack of the 64-core build, fast corner | no negative slack | -13.7 ps before any hold repair (OpenSTA, ideal clock), a miss on 23 paths, all into RAM macro pins (a known issue); no path between flip-flops misses | `make synth SYNTH_BUILD=cores64` |
+| Size and setup slack at 2.5 ns of the two-socket build (sockets2), slow corner | no negative slack | 523,581 cells (106,012 registers), 71,012.7 um2; +75.6 ps by the synthesis tool's own timer, in a phase lane, the sharing coordinator +333.2 ps and its running sum +381.1 ps; +599.1 ps by OpenSTA; hold before repair -19.5 ps on 25 paths, all into RAM macro pins | `make synth SYNTH_BUILD=sockets2` |
+| Layout at NUM_CORES 4, NUM_SITES 1, NUM_BINS 2 | every net routed, no router DRC violation | 141,493 cells and the 2 RAM macros at 41.8% of the core; 0 unrouted nets, 0 DRC violations; at 4 cores, 2 sites and 8 bins 209,260 cells, 0 and 0 | `make pnr PNR_SIZES="cores4_sites1_bins2 cores4_sites2_bins8"` |
+| Setup slack after layout, slow corner (WC) | no negative slack | +203.9 ps, total 0; ports timed against the integrator's registers, worst input path +279.2 ps; +174.3 ps at 4 cores, 2 sites and 8 bins | `make pnr` |
+| Hold slack after layout, fast corner (BC) | no negative slack | +7.7 ps, total 0 (+38.4 ps at WC); worst output path +49.5 ps; +5.0 ps at 4 cores, 2 sites and 8 bins (+4.7 ps at WC) | `make pnr` |
+| Synthesized netlist of the reduced build against the RTL | proved equal | equivalent, 125,751 cells, 66 s on two threads | `make equiv` (`equiv-reduced`) |
+| Routed netlist of the reduced build against the RTL | proved equal | equivalent, 141,495 cells with the 2 RAM macros, 55 s on three threads | `make equiv` (`equiv-routed`) |
+| Routed netlist at 4 cores, 2 sites, 8 bins against the RTL | proved equal | equivalent, 209,262 cells with the 2 RAM macros, 117 s on three threads | `make equiv-routed ROUTED_SIZE=cores4_sites2_bins8` |
+| Default build against the RTL | proved equal | proved unit by unit, each of the 14 units synthesized alone and the top with the units as boxes. On commit c2aa10d the three units whose RTL differs from commit 72c7c1e are equivalent: wk_goertzel (215,911 cells) in 223 s, wk_phase (60,291) in 24 s and wk_share (28,128) in 11 s, on two threads. The top (507 cells), wk_regs (44,427) and wk_cap (6,098), whose RTL is the same byte for byte in commits 1aa0c53 and c2aa10d, were proved on 1aa0c53 in 31 s. wk_telem (12,493 cells) and wk_resdet (21,356) were proved on efa2580, and the other 7 units on 5059c3f, whose RTL of those units is the same byte for byte as that of c2aa10d | `make equiv` (`equiv-default`; on c2aa10d its proofs `default_goertzel`, `default_phase` and `default_share`) |
 | Synthesized netlist from unknown state | leaves reset with every control output known, passes one top-level test | control outputs, the link's valid and start-of-frame among them, low and every LDO setpoint 0 from the first reset edge, `o_clk_stretch` low until the second threshold, every output known from the release on, the link data among them, with the LDO fault pins toggled during reset; reset values of 14 registers, of the phase region and of `SHARE_CTRL`, `SHARE_PLATFORM` and `SHARE_STRAPS` correct, 0xE000 and a hole of the phase region refused; every LDO setpoint at the boot VID once written; throttle at both cores of the masked domains and stretch at level 2, five edges after each threshold crossing; passes after 176 cycles | `make gate` |
 | Routed netlist from unknown state, same test | none given | passes after 176 cycles, the routed netlist of 4 cores, 1 site and 2 bins | `make gate-routed` |
-| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.4% of line points (1,247 of 1,254, Verilator counting a block of statements as one point) and 99.0% of branch points (1,394 of 1,408) over the 505 tests that passed, every unit at or above 96.6% of branches; wk_share alone 157 of 159 lines (98.7%) and 294 of 300 branches (98.0%), the coordinator 60 of 60 and 164 of 170, wk_phase 73 of 74 and 112 of 116, wk_ldo 15 of 15 and 18 of 18; 97 of 97 cover points hit, the 20 of sharing among them; the generated tables and the unreachable points of `dv/coverage/exclusions.txt` excluded, each with its reason | `make coverage` |
+| Line and branch coverage of the RTL | 90% of lines and branches, and the test plan's cover points | 99.4% of line points (1,246 of 1,253, Verilator counting a block of statements as one point) and 99.0% of branch points (1,390 of 1,404) over the 506 tests that passed, every unit at or above 96.6% of branches; wk_share alone 154 of 156 lines (98.7%) and 288 of 294 branches (98.0%), the coordinator 57 of 57 and 158 of 164, wk_phase 75 of 76 and 112 of 116, wk_ldo 15 of 15 and 18 of 18; 98 of 98 cover points hit, the 21 of sharing among them; the generated tables and the unreachable points of `dv/coverage/exclusions.txt` excluded, each with its reason | `make coverage` |
 | Five-cycle bound, proof | proved | proved by k-induction at depth 7, at 2 sites and 4 cores, for the throttle and for the LDO regulate bits of the crossing's domains at the same edge, with a free predicted request per domain; stretch is proved to be the level-2 term ORed with the previous edge's prediction, and every domain crossed at level 2 to be stretched within the bound; a cover shows a regulating core bypassed at the last edge of the bound; the same checks pass in simulation on three seeds | `make formal` (`droop`) |
 | Phase tracker requests and error, proof | proved | on one lane with every input free, by k-induction at depth 6: a request only from a tracker that is locked and was active (enabled, site enabled, no sensor fault), and the normalized error `e` within -2**15 to 2**15 - 1; covers reach a request and `e` = -2**15; the same checks pass in simulation on three seeds | `make formal` (`phase`) |
 | Sequencer ordering, proof | proved | command rules and the plant's frequency-voltage rule proved by k-induction, with responders owing at most two answers and the table held for the plant rule; with two LDO lanes (`ldo` task, depth 4), no frequency command beyond the held VID, regulation entered only after `LDO_SWITCH` cycles of bypass, and the held VID never above the lanes' values; all also pass in simulation on three seeds | `make formal` (`dvfs`) |
 | Grant sum within the budget, proof | proved | proved by k-induction at depth 6 at 2 cores, with pass invariants bound into the allocator, which also run in the allocator testbenches; a whole pass with a boost admitted is covered; undecided at 4 cores (a known issue) | `make formal` (`alloc`) |
 | No bucket above its depth, proof | proved | proved by k-induction at depth 3 on wk_damp itself at 4 cores and 1 site, every input free, the check bound into all 8 buckets; a cover shows every bucket filling; the same unit passes in simulation on three seeds | `make formal` (`damp`) |
-| Coordinator's table sum within the platform budget and raises only from headroom, proof | proved | proved by k-induction at depth 4 at two sockets in 723 s beside the tests, with reports, answers, sent strobes, period strobes, enables, start strobes and resets free, and the settings as the register block gives them: at their reset values after a reset edge, changed only while the coordinator is stopped, with `P` at least `2F`; assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; each prefix sum and compare of the coordinator equal to its plain operator; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
+| Coordinator's table sum within the platform budget and raises only from headroom, proof | proved | proved by k-induction at depth 4 at two sockets in 50 s beside the tests, with reports, answers, sent strobes, period strobes, enables, start strobes and resets free, and the settings as the register block gives them: at their reset values after a reset edge, changed only while the coordinator is stopped, with `P` at least `2F`; assuming a report's floor equal to the coordinator's and its `H` at most its socket's `C` outside `START`; the same checks pass in simulation on three seeds with behavioural members on a lossy link | `make formal` (`share`) |
 | Protocol model of the sharing messages | every run decided, every deliberate protocol fault caught | two safety runs pass (587,660 and 1,400,656 states, 163 and 262 s), the progress run passes (931,208 states, rumur's liveness check, 160 s), and all eight fault runs are caught in 3 to 172 s, four of them the counterexamples of the rules as first written. A first run of all eleven on one thread, beside synthesis and tests at a load average of 15 to 30, left the progress run and two fault runs undecided at the 300 s limit; those and the two runs it had not reached were run again on two threads | `make model` |
-| Proofs and their simulation checks, whole | every task decided | every task passed, 1,076 s on two job slots beside the tests, the coordinator proof the longest at 725 s and the droop-bound proof 269 s | `make formal` |
+| Proofs and their simulation checks, whole | every task decided | every task passed, 183 s on two job slots beside the tests, the droop-bound proof the longest at 82 s and the coordinator proof 50 s | `make formal` |
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
-clone with an empty HOME in 73 min 24 s (4,404 s) on 8 cores, on commit
-8cd5b65, whose RTL is that of commit 72c7c1e, against the half-hour aim
-(see Known issues). Nothing else ran on the machine. After that run only
-this README and the edge tests' harness code changed (commit a07cde3,
-which reads the log through the existing helpers); the edge tests, two
-`log_order` runs, `log_drop_ceiling.3` and `share_s3_start_quiet.1` were
-run on it, and the edge tests' logs equal those of the CI run.
+clone with an empty HOME in 24 min 30 s (1,470 s) on 8 cores, on commit
+c2aa10d, with nothing else running on the machine. The test run, the model
+builds and the mutants share one pool of job slots, and the proofs take two
+slots of their own until they end.
 
 Synthesis of the default build (`make synth`) gives these figures per unit on
-commit 72c7c1e. The tool builds for 1,950 ps and its timer checks the constraints'
+commit c2aa10d. The tool builds for 1,950 ps and its timer checks the constraints'
 2,500 ps. The flat netlist names registers by unit but not the other cells,
 so the registers are counted by the names of the netlist's flip-flops. The
 synchronizers of the thermal trip pin (2) and of the LDO fault pins (64) and
@@ -269,21 +271,21 @@ the top level (1) hold the other 67.
 
 | Unit | Registers | Worst setup slack, synthesis timer |
 |---|---|---|
-| wk_goertzel (with its CORDIC and magnitude engines) | 44,768 | +163.2 ps, magnitude engines +194.8 ps |
-| wk_decim | 12,774 | +126.6 ps |
-| wk_regs | 10,909 | +297.5 ps |
-| wk_phase | 7,850 | +105.1 ps |
-| wk_alloc | 7,668 | +369.2 ps |
-| wk_resdet | 5,879 | +219.7 ps |
-| wk_damp | 5,728 | +388.2 ps |
-| wk_share | 5,147 | +252.2 ps |
-| wk_sense | 2,840 | +246.7 ps |
-| wk_telem | 2,414 | +266.2 ps |
-| wk_cap | 1,152 | +320.9 ps |
-| wk_ldo | 928 | +490.3 ps |
-| wk_dvfs | 600 | +181.8 ps |
-| wk_droop | 400 | +375.6 ps |
-| wk_timebase | 79 | +640.4 ps |
+| wk_goertzel (with its CORDIC and magnitude engines) | 44,896 | +74.3 ps in the CORDIC, magnitude engines +163.5 ps |
+| wk_decim | 12,774 | +148.3 ps |
+| wk_regs | 10,909 | +185.4 ps |
+| wk_phase | 7,850 | +61.9 ps |
+| wk_alloc | 7,668 | +328.6 ps |
+| wk_resdet | 5,879 | +347.9 ps |
+| wk_damp | 5,728 | +428.1 ps |
+| wk_share | 5,148 | +141.7 ps |
+| wk_sense | 2,840 | +359.5 ps |
+| wk_telem | 2,414 | +287.4 ps |
+| wk_cap | 1,152 | +288.6 ps |
+| wk_ldo | 928 | +427.0 ps |
+| wk_dvfs | 600 | +440.2 ps |
+| wk_droop | 400 | +371.7 ps |
+| wk_timebase | 79 | +779.9 ps |
 
 ## Layout
 
@@ -316,42 +318,42 @@ and the check sets each corner's own.
 
 | Figure | 4 cores, 1 site, 2 bins | 4 cores, 2 sites, 8 bins |
 |---|---|---|
-| Cells after synthesis (registers) | 135,649 (27,013) | 196,905 (39,533) |
-| Cells after layout, beside 2 RAM macros | 145,192 | 212,629 |
-| Cell area | 20,412.2 um2 | 29,865.7 um2 |
-| Core area, utilization | 50,390.4 um2, 41.9% | 72,841.7 um2, 42.0% |
+| Cells after synthesis (registers) | 133,126 (26,988) | 195,065 (39,563) |
+| Cells after layout, beside 2 RAM macros | 141,493 | 209,260 |
+| Cell area | 19,965.6 um2 | 29,603.7 um2 |
+| Core area, utilization | 49,449.3 um2, 41.8% | 72,245.4 um2, 42.0% |
 | Unrouted nets, router DRC violations | 0, 0 | 0, 0 |
-| Worst setup slack at WC (total) | +203.0 ps (0) | +136.9 ps (0) |
-| Worst hold slack at BC (total) | +7.0 ps (0) | +6.9 ps (0) |
-| Hold slack at WC, setup slack at BC | +25.5 ps, +962.4 ps | +14.0 ps, +935.5 ps |
-| Worst port paths at WC: setup from inputs, to outputs | +215.8 ps, +916.6 ps | +160.0 ps, +960.3 ps |
-| Worst port paths at BC: hold from inputs, to outputs | +84.2 ps, +53.2 ps | +89.8 ps, +59.1 ps |
-| Port clock latency, setup clock at WC, hold clock at BC | 356.9 to 379.5 ps, 184.0 to 201.4 ps | 368.2 to 392.3 ps, 188.4 to 208.0 ps |
-| Held VID into the sequencer decision, setup at WC, hold at BC | +1,483.5 ps, +120.7 ps | +1,439.4 ps, +128.9 ps |
-| LDO droop-bypass register, setup at WC, hold at BC | +684.2 ps, +54.9 ps | +629.7 ps, +35.3 ps |
-| I/O pins, on pin slots | 693 on 9,464 | 704 on 11,360 |
-| Hold buffers | 2,873 | 4,177 |
-| Run time on 3 threads, synthesis and layout | 53 s and 384 s | 66 s and 479 s |
+| Worst setup slack at WC (total) | +203.9 ps (0) | +174.3 ps (0) |
+| Worst hold slack at BC (total) | +7.7 ps (0) | +5.0 ps (0) |
+| Hold slack at WC, setup slack at BC | +38.4 ps, +1,002.4 ps | +4.7 ps, +939.6 ps |
+| Worst port paths at WC: setup from inputs, to outputs | +279.2 ps, +919.4 ps | +174.3 ps, +891.5 ps |
+| Worst port paths at BC: hold from inputs, to outputs | +81.9 ps, +49.5 ps | +99.0 ps, +50.1 ps |
+| Port clock latency, setup clock at WC, hold clock at BC | 330.2 to 363.3 ps, 178.7 to 196.8 ps | 436.6 to 460.1 ps, 233.1 to 252.1 ps |
+| Held VID into the sequencer decision, setup at WC, hold at BC | +1,513.2 ps, +116.1 ps | +1,150.5 ps, +120.6 ps |
+| LDO droop-bypass register, setup at WC, hold at BC | +723.6 ps, +50.3 ps | +689.3 ps, +39.2 ps |
+| I/O pins, on pin slots | 693 on 9,380 | 704 on 11,312 |
+| Hold buffers | 2,589 | 4,679 |
+| Run time on 4 threads, synthesis and layout | 18 s and 143 s | 24 s and 185 s |
 
-Both columns are from commit 72c7c1e, whose sharing unit is laid out whole
-at both sizes, because NUM_SOCKETS stays at 8. Run times were taken on a
-shared machine under a load average of 12 to 24. The worst setup path lies
-in a magnitude engine at the small size and in a Goertzel recursion
-pipeline at the larger one. The worst hold path at BC lies in a Goertzel
-recursion pipeline at the small size and in a magnitude engine at the
-larger one. At WC the worst output hold path runs from the snapshot RAM to
-`o_prdata`, +25.5 ps at the small size and +14.0 ps at the larger one
-(`o_prdata[22]` and `o_prdata[23]`). On commit 5059c3f the
-same path of the larger size missed by 3.4 ps and failed that layout's check, because the
-port hold clock followed a later clock tree there (376.9 to 410.8 ps at
-WC), so this margin depends on the tree that layout builds. Each layout
+Both columns are from commit c2aa10d, whose sharing unit is laid out whole
+at both sizes, because NUM_SOCKETS stays at 8. They ran one after the other
+beside the equivalence proofs of the default build's units. The worst setup
+path lies in a magnitude engine at the small size and on an input path into
+a sequencer at the larger one. The worst hold path at BC lies in the
+CORDIC at the small size and in a resonance lane at the larger one. At WC
+the worst output hold path runs from the snapshot RAM to `o_prdata`,
++38.4 ps at the small size and +4.7 ps at the larger one (`o_prdata[27]`
+and `o_prdata[22]`), where the larger layout's port hold clock followed a
+later clock tree (402.5 to 426.3 ps at WC). On commit 5059c3f the
+same path of the larger size missed by 3.4 ps and failed that layout's check,
+so this margin depends on the tree that layout builds. Each layout
 holds every phase tracker of its size, one at the small size and two at the
 larger one. At 4 cores every domain has at most one lane, so these layouts
 time the held VID without a minimum. The LDO paths are far from the worst:
-the held VID reaches the sequencers' decision registers with about 1.4 to
+the held VID reaches the sequencers' decision registers with about 1.15 to
 1.5 ns to spare at WC, and the droop-bypass register of `o_ldo_regulate`
-with about 0.63 to 0.68 ns. After synthesis, where the minimum takes four
-lanes a domain at 32 cores and eight at 64, the held VID has 1,233.0 ps
+with about 0.69 to 0.72 ns. After synthesis, where the minimum takes four
+lanes a domain at 32 cores and eight at 64, the held VID has 1,259.2 ps
 to spare at 32 cores. With the ports timed against the clock at i_clk instead, the
 release 1.2 layouts took 12,308 and 10,918 hold buffers, most of them on
 the input paths.
@@ -399,25 +401,22 @@ in dv/coverage/exclusions.txt. The test plan lists the figures.
 Each line below was reread for release 1.3. None is a known data corruption
 or hang.
 
-- The 16-site build misses the clock by the synthesis tool's own timer on
-  commit 72c7c1e (`make synth SYNTH_BUILD=sites16`): -202.4 ps on 5
-  endpoints, bits of the CORDIC's angle pipeline (`u_cordic.z_r`), whose RTL
-  has not changed since release 1.2. OpenSTA gives the same netlist
-  +390.7 ps. The sharing coordinator meets there with +181.1 ps and its
-  running sum with +224.4 ps. The best figure of the 16-site build is
-  -1.1 ps (commit 5059c3f), and with the coordinator's results formed side
-  by side -8.5 ps, in a magnitude engine (the RTL of commit cf9e353, one
-  comment apart). Between RTL changes that leave them
-  untouched the 16-site build's thinnest paths move by up to about 300 ps,
-  so the build has no margin in any one unit.
-- Before any hold repair, 23 paths of the default build and of the
-  two-socket build, 24 at 64 cores and 25 at 16 sites, from flip-flops into
-  the RAM macros' address, write data and enable pins miss hold at the fast
-  corner by up to 13.8 ps (13.7 ps at 64 cores) on commit 72c7c1e (`make synth`,
-  OpenSTA with an ideal clock, which lists them in
-  `sta_FF.log`). The macros' libraries ask 50 ps of hold on those pins, and
-  with an ideal clock and the 20 ps hold margin these paths of about 56 ps
-  fall short. `make synth` builds no clock tree and repairs no hold. No path
+- Every offered build meets the clock by the synthesis tool's own timer,
+  with little margin: +40.5 ps at 16 sites and +61.9, +66.8 and +75.6 ps in
+  the default, 64-core and two-socket builds, each in a phase lane
+  (`make synth`). The thinnest paths move by up to about 200 ps between RTL
+  changes that leave them untouched (the resonance lanes fell from +253 to
+  +40 ps at 16 sites in one trial of the angle-step mend), because synthesis
+  builds against a layout estimate that takes large fan-outs as buffered
+  later, where its timer then sees one small driver.
+- Before any hold repair, 22 paths of the default build, 23 at 64 cores,
+  25 in the two-socket build and 26 at 16 sites, from flip-flops into the RAM
+  macros' address, write data and enable pins miss hold at the fast corner
+  by up to 13.8 ps (13.7 ps at 64 cores, 19.5 ps in the two-socket build and
+  18.8 ps at 16 sites) on commit c2aa10d (`make synth`, OpenSTA with an ideal
+  clock, which lists them in `sta_FF.log`). The macros' libraries ask 50 ps
+  of hold on those pins, and with an ideal clock and the 20 ps hold margin
+  these paths of about 56 ps fall short. `make synth` builds no clock tree and repairs no hold. No path
   between flip-flops misses. Layout repairs them, and both reduced layouts
   meet hold at both corners, but the default build is not laid out.
 - A review of the sharing RTL on the way to release 1.3 found four faults,
@@ -443,25 +442,12 @@ or hang.
   registered. The seven counters of the sharing region are written out arm
   by arm, the assertion guard is repeated in six files, and the socket count
   times `F` is formed in two places.
-- The coordinator forms every socket's sums and compares side by side and
-  writes their carries out as parallel prefix trees in the RTL, because
-  synthesis maps the plain operators there to full-adder chains. Assertions
-  tie each to the plain operator in simulation and in the coordinator proof.
-  The port report's valid still selects the report's largest term ahead of
-  the adders of the report sums. The prefix trees slow the simulation of
-  the small build's sharing tests by about a quarter (`small.share_exact.1`
-  took 386 s on commit e0e54ca and 483 s on commit 72c7c1e, three runs side
-  by side on an otherwise idle machine) and by far more inside `.ci/run`,
-  beside the model builds and the proofs, so `make test` allows each test
-  1,800 s, and the coordinator
-  proof, which also checks each tree against its plain operator, now takes
-  the longest of `make formal`.
-- `SHARE_HELD_P` takes `P` one edge late when an answer brings the sum of
-  `C` within `P`: in the cycle after that edge `SHARE_SUM` reads at most `P`
-  while `SHARE_HELD_P` still reads the earlier value, where "Changes of P"
-  gives `P` from that edge. `small.share_coord_edges_held.2` fails on it.
-  The register keeps the earlier, higher value for one edge more, and
-  raises take their headroom from `P` itself, not from `SHARE_HELD_P`.
+- The edge tests read `SHARE_HELD_P` after a write of `P` from the first
+  cycle that a bus read can reach, two cycles after the write's edge. A held
+  `P` one edge late after a write shows only in the cycle between, so no
+  top-level test checks that half of "Changes of P" at the exact cycle. An
+  answer that brings the sum within `P` is checked at the exact cycle
+  (`small.share_coord_edges_held.2`).
 - The coordinator's edge tests (`share_edges.txt`) run at the small build
   only. They take the gap from a grant's issue to the first beat of its frame
   as three cycles, as the design gives it, because the specification does
@@ -562,28 +548,6 @@ or hang.
   times a socket in contact leaves it again and again.
 - In the capped form of the socket fill a socket of weight 0 gets no share
   above its floor even when it has a want, as the rule gives.
-- `.ci/run` takes 73 min 24 s on 8 cores on an otherwise idle machine
-  (commit 8cd5b65), against the half-hour aim, a miss after two attempts.
-  It took 33 min 7 s on commit 962fbee and 43 min 12 s on commit 755f591,
-  before the coordinator's prefix trees slowed the sharing tests and
-  lengthened the coordinator proof; the model builds alone take 1,555 s
-  there with an empty compiler cache, beside the proofs. The first run of this release's list took
-  83 min 14 s beside other runs at a load average of 12 to 21, with six job
-  slots for the tests, and failed on two cover points that the tests added
-  since then reach. After two long multi-socket runs moved to
-  `make measure` and the tests and mutants were given all 8 cores, two runs
-  on an otherwise idle machine took 2,629 s (on commit 4c06472) and 1,987 s
-  (on the final commit, whose changes to the harness and the reference
-  left the logs of the 85 droop and sharing tests compared the same): in the faster one `make test` took
-  1,622 s, of which the nine top-level and twelve unit builds with
-  coverage counts took 940 s, and `make mutants` 297 s. The sharing tests
-  add about 12 minutes, and about 57% of their cycles pass before every
-  socket is in contact, mostly in the start quiet time of 66 control
-  periods that the specification fixes. Moving more of them to
-  `make measure` would leave review findings and corner cases without a
-  test in CI, so they stay. What would bring CI within the aim is a
-  shorter start for the harness's sockets (a saved model state after the
-  start quiet time) or fewer top-level builds in CI.
 - With two sockets `share_tx` replaces a waiting grant but cannot show the
   rule that a replaced grant keeps its place in the transmit queue, which
   needs three sockets. A request at the exact edge at which a waiting
@@ -682,7 +646,7 @@ or hang.
   change, which touched neither unit. On release 1.2 the default build reads
   +120.4 ps, with the timebase at +178.6 ps, and OpenSTA without wires gives
   +594.6 ps.
-- The layout runs at reduced sizes only. The default build (546,893 cells on commit 72c7c1e) is
+- The layout runs at reduced sizes only. The default build (543,533 cells on commit c2aa10d) is
   synthesized and timed by `make synth` but not laid out, and so is the
   64-core build (`make synth SYNTH_BUILD=cores64`). The LDO paths are
   therefore timed after layout at 4 cores only, where every domain has at
@@ -696,16 +660,17 @@ or hang.
   port and a RAM macro, which the tree clocks about 200 ps early, is timed
   with the macro's own clock arrival. The alignment hooks into the stock
   flow's timing repair, and `make pnr` stops if the flow lacks it.
-- Hold slack after layout is thin (+7.0 ps and +6.9 ps at BC at the two
-  sizes on commit 72c7c1e), with a hold uncertainty of 20 ps
+- Hold slack after layout is thin (+7.7 ps and +5.0 ps at BC at the two
+  sizes on commit c2aa10d), with a hold uncertainty of 20 ps
   against 50 ps for setup. At WC the snapshot RAM's output path to
   `o_prdata` failed the larger layout's check by 3.4 ps on commit 5059c3f
-  and passes by +14.0 ps on commit 72c7c1e (+39.8 ps on commit 1aa0c53),
+  and passes by only +4.7 ps on commit c2aa10d (+14.0 ps on commit 72c7c1e),
   a change that comes from the built clock tree, not from the path, so a
   later layout can miss it again.
   The port timing leaves the RAM macros out of the port clock latency,
   which the tree clocks about 250 ps before the latest flip-flop. The run
-  on commit 72c7c1e took 2,873 and 4,177 hold buffers, the one on commit
+  on commit c2aa10d took 2,589 and 4,679 hold buffers, the one on commit
+  72c7c1e 2,873 and 4,177, the one on commit
   1aa0c53 2,726 and 2,954, the one on commit
   efa2580 1,951 and 3,032, the one on commit 5059c3f 3,053 and 4,209, that
   on the final RTL of release 1.2 1,572 and 3,154, that
