@@ -258,7 +258,10 @@ commit.
 
 `.ci/run` (`make lint test elab mutants coverage formal`) passed from a fresh
 clone with an empty HOME in 24 min 30 s (1,470 s) on 8 cores, on commit
-c2aa10d, with nothing else running on the machine. The test run, the model
+c2aa10d, with nothing else running on the machine. A second run, on commit
+4df2658, which changes only this README, passed in 27 min 43 s (1,663 s)
+under the same conditions, with the same test, mutant and coverage results
+(make test 1,368 s, make mutants 294 s, make formal 216 s). The test run, the model
 builds and the mutants share one pool of job slots, and the proofs take two
 slots of their own until they end.
 
